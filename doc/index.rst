@@ -1,0 +1,21 @@
+.. ============================================================================
+.. index.rst : Cannes-SCPPM datasheet
+.. ============================================================================
+
+Cannes-SCPPM Datasheet
+======================
+
+.. toctree::
+   :numbered:
+   :maxdepth: 2
+
+   spec/overview
+   spec/format
+   spec/timing
+   spec/acquisition
+   spec/estimation
+   spec/buffers
+   spec/decoder
+   spec/control
+   interface
+   design_review
