@@ -1,0 +1,3 @@
+rtl/dec/cpd_llrmem.sv
+rtl/dec/cpd_dbuf.sv
+rtl/dec/cpd_seq.sv

@@ -1,0 +1,1 @@
+rtl/outer/cpd_outer.sv
