@@ -1,0 +1,1 @@
+rtl/inner/cpd_inner.sv
