@@ -16,6 +16,7 @@ CRC_INIT       = 0xFFFFFFFF
 PN_INIT        = 0x7FFF
 PI_A           = 11
 PI_B           = 210
+DEC_WORDS      = 175
 
 PREAMBLE_SYMS  = 512
 SYNC_SYMS      = 32
@@ -80,17 +81,33 @@ def crc32_bits(bits, init=CRC_INIT):
     return reg
 
 
+_crc_gen_cache = {}
+
+
+def _crc_generator(length):
+    """Per-bit contributions to the final register, and that of the initial value."""
+    if length not in _crc_gen_cache:
+        def clock(reg):
+            return ((reg << 1) & 0xFFFFFFFF) ^ (CRC_POLY if reg >> 31 else 0)
+        contrib = np.zeros((length, 32), dtype=np.float32)
+        reg = CRC_POLY
+        for n in range(length - 1, -1, -1):
+            contrib[n] = [(reg >> (31 - j)) & 1 for j in range(32)]
+            reg = clock(reg)
+        init = CRC_INIT
+        for _ in range(length):
+            init = clock(init)
+        _crc_gen_cache[length] = (contrib, init)
+    return _crc_gen_cache[length]
+
+
 def crc32_bits_batch(bits):
     """CRC register over each row of a (B, N) bit array."""
-    bits = np.asarray(bits, dtype=np.uint8)
-    reg = np.full(bits.shape[0], CRC_INIT, dtype=np.uint64)
-    poly = np.uint64(CRC_POLY)
-    mask = np.uint64(0xFFFFFFFF)
-    for n in range(bits.shape[1]):
-        feedback = ((reg >> np.uint64(31)) & np.uint64(1)) ^ bits[:, n].astype(np.uint64)
-        reg = (reg << np.uint64(1)) & mask
-        reg ^= feedback * poly
-    return reg.astype(np.int64)
+    bits = np.asarray(bits, dtype=np.float32)
+    contrib, init = _crc_generator(bits.shape[1])
+    parity = (bits @ contrib).astype(np.int64) & 1
+    weights = np.int64(1) << np.arange(31, -1, -1, dtype=np.int64)
+    return (parity * weights).sum(axis=1) ^ init
 
 
 def bytes_to_bits(data):
