@@ -1,0 +1,283 @@
+.. ============================================================================
+.. timing.rst : slot assignment, NCO and tracking loop
+.. ============================================================================
+
+Slot Assignment and Tracking
+============================
+
+cpd_ingest assigns every detection event to a slot of the burst against the
+NCO of cpd_track, counts the events of each slot and passes the data slots
+on as beats of 8 counts. cpd_track owns the NCO, follows the burst from field
+to field and corrects the NCO once per symbol with a decision-directed
+early-late loop.
+
+This chapter fixes every rule in integer arithmetic. A model that applies
+them to the event stream reproduces every slot count, timing sum, beat and
+loop state without modelling pipeline latency.
+
+Events and windows
+------------------
+
+Each cycle carries up to 8 events, one per front-end lane. A timestamp holds
+the tick within the window in bits [6:0] (16 ticks a slot, 128 ticks a
+window) and the window number in bits [19:7]. An event presented in the cycle
+in which the time base reads T belongs to window T and is accepted when its
+window number equals T mod 8192. An event with any other window number is
+dropped and counted, and takes no further part in slot assignment.
+
+The counts that cpd_ingest reports each cycle are listed below.
+
+================= ===== ======================================================
+Port              Width Content
+================= ===== ======================================================
+o_evt_count       4     Accepted events presented in the cycle
+o_win_err_count   4     Events dropped for a wrong window number
+================= ===== ======================================================
+
+Both are zero while the soft reset is set, because events are then ignored.
+
+NCO
+---
+
+Formats
+^^^^^^^
+
+The NCO holds a position Φ, which is the transmitter slot position at tick 0
+of the current window, counted from the start of the current symbol. Φ is an
+unsigned 32-bit number with 8 integer and 24 fraction bits, so 2^24 is one
+slot. The step is the number of transmitter slots in one window, in the same
+format, and equals 8·(1+ε) slots for a rate offset ε. The words that load
+the NCO are given in the following table.
+
+=============== ======================= =======================================
+Word            Format                  Meaning
+=============== ======================= =======================================
+Rate R          unsigned, 8.24          Slots per window. Nominal 0x0800_0000,
+                                        1 ppm is 134.2 LSB
+Phase P         unsigned, 8.24          Φ at tick 0 of the start window, in a
+                                        lead-in symbol of 20 slots
+Start S         time base value, 32     Window in which Φ = P
+=============== ======================= =======================================
+
+R must lie within ±100 ppm of nominal (0x07FF_CB93 to 0x0800_346D). The
+integer part of P must be below 20. A larger P is loaded as 0x13FF_FFFF.
+
+Slot assignment
+^^^^^^^^^^^^^^^
+
+Within one window the NCO is treated as advancing exactly one slot every 16
+ticks. An event at tick τ of a window with position Φ has the position
+
+   p = Φ + τ·2^20
+
+and belongs to slot j = p div 2^24 of the current symbol. When j is at least
+the symbol length L, the event belongs to slot j − L of the next symbol.
+Every symbol is at least 20 slots long, so p never reaches a second symbol.
+The error of this approximation is below 0.001 slot at ±50 ppm, and no
+correction is made for it.
+
+The fraction f = p mod 2^24 gives the event's timing value, in units of 1/64
+slot,
+
+   d = 2·(f div 2^19) − 31
+
+which is odd and runs from −31 (early in the slot) to +31 (late).
+
+Update
+^^^^^^
+
+At the end of every window the NCO advances by the step of that window:
+
+   Φ' = Φ + R + I − c
+
+where I is the loop's frequency term and c its phase correction, both held in
+the NCO and loaded from the loop filter below. When Φ' is at least
+L·2^24, L·2^24 is subtracted and the next symbol begins. A slot whose end
+lies below Φ' (after the wrap, counted in the new symbol) is complete.
+
+Because the step stays above 7.96 slots, the last slot reached by the events
+of one window is never earlier than the first slot of the next, so slots
+complete in order. A window completes 7 to 9 slots.
+
+Burst fields
+------------
+
+Field sequence
+^^^^^^^^^^^^^^
+
+A frame starts at the first slot of header symbol 0 and runs through the
+fields listed below. Symbol lengths count data and guard slots.
+
+========= ================ ============= ============ =========================
+Field     Symbols          Length L      Data slots   Loop and signal checks
+========= ================ ============= ============ =========================
+Header    128              20            16           Yes
+Pad       8                20            16           No
+Payload   until stopped    1.25·M        M            Yes
+========= ================ ============= ============ =========================
+
+Slots M to L − 1 of each symbol are guard slots. With acquisition, symbols
+of field Sync come ahead of the header (20 slots, 16 data slots, loop and
+signal checks on).
+
+Forced timing
+^^^^^^^^^^^^^
+
+With forced timing (i_ft_en set) the host programs R, P and S and pulses
+i_ft_arm. The three words are captured at the pulse, and a later pulse
+replaces a start that is still pending. The start fires in the window whose
+time base equals S, even while a frame is running, and a start time in the
+past fires after the time base wraps. Loss of signal and the end of a burst
+leave a pending start in place. Clearing i_ft_en, and the soft reset, drop
+it.
+
+When the start fires, the NCO takes Φ = P for window S, the step R, I = 0
+and no pending correction, and o_frame_start is asserted. The position P
+lies in a lead-in symbol of 20 slots that produces no beats, and header
+symbol 0 begins where the NCO reaches 20 slots in it. Its first slot begins
+(20 − P)·16 ticks after tick 0 of window S at nominal rate. Beats of an
+earlier frame that have not left cpd_ingest are discarded at the start.
+
+Acquisition preset
+^^^^^^^^^^^^^^^^^^
+
+An acquisition preset (i_acq_preset, ignored while i_ft_en is set) in the
+cycle in which the time base reads T loads the NCO for window T with
+Φ = i_acq_phase, the step i_acq_rate and I = 0, in a lead-in symbol of 20
+slots. The symbols that follow belong to field Sync. An i_acq_frame pulse in
+the cycle in which the time base reads T makes the first symbol that begins
+in window T − 1 or later header symbol 0, and o_frame_start is asserted with
+it.
+
+Mode
+^^^^
+
+The payload length L = 1.25·M follows the mode given by cpd_cwbuf
+(i_mode_valid with i_mode). The mode must arrive within 10 cycles after the
+last header beat has left cpd_ingest, which the pad (20 cycles) allows. A
+mode that arrives later, or none, ends the frame after the last pad symbol.
+The payload then produces no beats and o_los is not asserted.
+
+End of a frame
+^^^^^^^^^^^^^^
+
+A frame ends in one of the following ways.
+
+* i_burst_stop from cpd_ctl. The NCO stops at once, and beats not yet
+  emitted are discarded.
+* Loss of signal (below).
+* A missing mode (above).
+* A new start. Forced timing loads the NCO at S, as above.
+
+After the end, o_field is Field None and no beat is emitted until the next
+start.
+
+Counts and beats
+----------------
+
+The count of a slot is the number of events in it, saturated at 15. Its
+timing sum is the sum of d over all its events, not saturated, and lies
+between −496 and 496 because a slot spans at most two windows. The guard sum
+of a symbol is the sum of its guard-slot counts.
+
+The data slots of every symbol of fields Sync, Header, Pad and Payload are
+sent as beats of 8 consecutive slots, M/8 beats a symbol, at most one beat a
+cycle. The beat fields are listed in the following table.
+
+=========== ===================================================================
+Field       Content
+=========== ===================================================================
+valid       A beat is present
+count[i]    Count of data slot 8·b + i, for beat b of the symbol
+sym_first   Beat 0 of the symbol
+sym_last    Beat M/8 − 1 of the symbol
+field       Field of the symbol
+guard_sum   Guard sum of the symbol on the sym_last beat, zero otherwise
+=========== ===================================================================
+
+The last beat of a symbol waits until its guard slots are complete. The data
+slots enter a buffer of 32 counts that repacks them into beats. At most 9
+slots complete in a window, but at most M of every 1.25·M slots are data
+slots, so the beat rate averages 0.8 a cycle and the buffer never fills.
+
+Tracking loop
+-------------
+
+Error
+^^^^^
+
+For every symbol of fields Sync, Header and Payload, the pulse slot is the
+data slot with the highest count, the lowest slot on a tie. The error e of
+the symbol is the timing sum of the pulse slot, and is zero for a symbol with
+no event in its data slots. Pad symbols update nothing.
+
+Loop filter
+^^^^^^^^^^^
+
+Each error updates the loop as follows, in two's complement arithmetic with
+>>> the arithmetic right shift.
+
+   c = clamp((e·2^18) >>> KP, −2^19, 2^19)
+
+   I = clamp(I − ((e·2^8) >>> KI), −2^13, 2^13)
+
+c is a one-time phase correction in NCO units and is limited to 1/32 slot. I
+is the frequency term added to the step of every window and is limited to
+±61 ppm. Both are zero after a start.
+
+The correction and the new frequency term of symbol n take effect at the
+update at the end of the first window whose position Φ lies in symbol n + 4.
+That update subtracts c, and it and every later update add the new I. The
+delay of 4 symbols covers the pipeline at the shortest symbol.
+
+Gains and thresholds
+^^^^^^^^^^^^^^^^^^^^
+
+The loop settings are listed with their defaults below.
+
+============= ===== ======== ================================================
+Port          Width Default  Meaning
+============= ===== ======== ================================================
+i_loop_kp     4     6        Proportional shift KP
+i_loop_ki     4     6        Integral shift KI
+i_lock_thr    16    0x0200   Lock threshold on the error average A
+i_los_level   4     2        A symbol is dark when its pulse count is below
+i_los_syms    8     24       Dark symbols in a row for loss of signal, 0 off
+============= ===== ======== ================================================
+
+Lock
+^^^^
+
+The error average A is a 13-bit value, set to 8191 at a start and updated
+with every error as
+
+   A = A + |e| − (A >> 4)
+
+so that A settles at 16 times the mean of |e|. o_lock is asserted while a
+frame is running and A ≤ i_lock_thr.
+
+Loss of signal
+--------------
+
+A symbol of fields Sync, Header or Payload is dark when the count of its
+pulse slot is below i_los_level. A symbol that is not dark clears the run of
+dark symbols, and pad symbols leave it unchanged. When the run reaches
+i_los_syms, at symbol n, the frame ends at the start of symbol n + 4. Beats
+of symbols up to n + 3 are emitted, and o_los is asserted in the cycle after
+the last one has left cpd_ingest.
+
+Loss of signal is declared only when the gap after the last received symbol
+is at least i_los_syms·1.25·M slots, so that the dark run ends before the
+next burst's photons arrive. With the default of 24 symbols this is 480
+slots at M=16. A shorter gap, such as the 256 slots between bursts in the
+sustained test, is handled by the next burst's start instead: the armed
+forced start time, or the new preamble found by cpd_acq.
+
+Resets
+------
+
+i_rst_n and the soft reset return cpd_ingest and cpd_track to the idle
+state. The NCO is stopped, the loop state, pending start and buffers are
+cleared, and no beat is emitted until the next start. The time base belongs
+to cpd_ctl and is not reset by the soft reset, so a start armed after the
+soft reset fires at its programmed time.
