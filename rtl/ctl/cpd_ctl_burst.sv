@@ -1,0 +1,232 @@
+// =============================================================================
+// cpd_ctl_burst.sv : burst state machine and event records
+// =============================================================================
+
+module cpd_ctl_burst
+  import cpd_pkg::*;
+  import cpd_ctl_pkg::*;
+(
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_srst,
+    input  logic                           i_enable,
+    input  logic                           i_search,
+    // cpd_track
+    input  logic                           i_frame_start,
+    input  field_e                         i_field,
+    input  logic                           i_los,
+    output logic                           o_burst_stop,
+    // cpd_cwbuf
+    input  logic                           i_hdr_done,
+    input  logic                           i_hdr_ok,
+    input  logic                           i_hdr_corrected,
+    input  mode_t                          i_hdr_mode,
+    input  logic                           i_drop,
+    input  logic         [ CW_COUNT_W-1:0] i_drop_cw_num,
+    input  logic                           i_burst_done,
+    input  logic         [ CW_COUNT_W-1:0] i_cw_index,
+    output logic                           o_abort,
+    // Event records and counts
+    output logic                           o_event_valid,
+    output event_rec_t                     o_event,
+    output logic                           o_cnt_burst,
+    output logic                           o_cnt_hdr_corrected,
+    output logic                           o_cnt_hdr_failed,
+    output logic                           o_cnt_truncated,
+    output logic                           o_cnt_burst_dropped,
+    output logic         [  CNT_INC_W-1:0] o_cnt_cw_dropped,
+    // Status
+    output burst_state_e                   o_state,
+    output logic         [BURST_NUM_W-1:0] o_burst_num
+);
+
+  burst_state_e                   state_r;
+  burst_state_e                   state_nxt;
+  logic         [BURST_NUM_W-1:0] burst_num_r;
+  logic         [BURST_NUM_W-1:0] burst_count_r;
+  mode_t                          mode_r;
+  logic                           dropped_r;
+
+  logic                           in_header;
+  logic                           in_payload;
+  logic                           follow;
+  logic                           truncate;
+  logic                           abandon;
+  logic                           ends_early;
+  logic                           header_error;
+  logic                           drop_record;
+  burst_state_e                   rest_state;
+
+  // ---------------------------------------------------------------------------
+  // Decisions of this cycle
+  // ---------------------------------------------------------------------------
+  assign rest_state   = i_search ? BST_SEARCH : BST_IDLE;
+  assign in_header    = (state_r == BST_HEADER);
+  assign in_payload   = (state_r == BST_PAD) || (state_r == BST_PAYLOAD);
+
+  // A normal end in the same cycle as a new start or a loss of signal wins,
+  // so the finished burst is not reported as truncated.
+  assign ends_early   = in_payload && !i_burst_done && (i_frame_start || i_los);
+  assign truncate     = ends_early && !dropped_r && !i_drop;
+  assign abandon      = in_header && (i_frame_start || i_los);
+  assign follow       = i_frame_start && i_enable;
+  assign header_error = in_header && i_hdr_done && !i_hdr_ok && !i_frame_start && !i_los;
+  assign drop_record  = in_payload && i_drop && !dropped_r;
+
+  always_comb begin
+    state_nxt = state_r;
+    unique case (state_r)
+      BST_IDLE, BST_SEARCH: state_nxt = rest_state;
+      BST_HEADER: begin
+        if (i_los) begin
+          state_nxt = rest_state;
+        end else if (i_hdr_done) begin
+          state_nxt = i_hdr_ok ? BST_PAD : rest_state;
+        end
+      end
+      BST_PAD: begin
+        if (i_burst_done || i_los) begin
+          state_nxt = rest_state;
+        end else if (i_field == FIELD_PAYLOAD) begin
+          state_nxt = BST_PAYLOAD;
+        end
+      end
+      BST_PAYLOAD: begin
+        if (i_burst_done || i_los) begin
+          state_nxt = rest_state;
+        end
+      end
+      default: state_nxt = rest_state;
+    endcase
+
+    // A start outranks everything else, because it is the next burst
+    if (i_frame_start) begin
+      state_nxt = i_enable ? BST_HEADER : rest_state;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // State and burst numbers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r       <= BST_IDLE;
+      burst_num_r   <= '0;
+      burst_count_r <= '0;
+      mode_r        <= '0;
+      dropped_r     <= 1'b0;
+    end else if (i_srst) begin
+      state_r   <= rest_state;
+      dropped_r <= 1'b0;
+    end else begin
+      state_r <= state_nxt;
+      if (follow) begin
+        burst_num_r   <= burst_count_r;
+        burst_count_r <= burst_count_r + 1'b1;
+        dropped_r     <= 1'b0;
+      end else if (drop_record) begin
+        dropped_r <= 1'b1;
+      end
+      if (in_header && i_hdr_done && !i_frame_start) begin
+        mode_r <= i_hdr_mode;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Commands, records and counts
+  // ---------------------------------------------------------------------------
+  logic                       burst_stop_r;
+  logic                       abort_r;
+  logic                       event_valid_r;
+  event_rec_t                 event_r;
+  logic                       cnt_burst_r;
+  logic                       cnt_hdr_corrected_r;
+  logic                       cnt_hdr_failed_r;
+  logic                       cnt_truncated_r;
+  logic                       cnt_burst_dropped_r;
+  logic       [CNT_INC_W-1:0] cnt_cw_dropped_r;
+  logic       [ CW_COUNT_W:0] declared;
+
+  assign declared = {1'b0, mode_r.count_minus1} + 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_srst) begin
+      burst_stop_r        <= 1'b0;
+      abort_r             <= 1'b0;
+      event_valid_r       <= 1'b0;
+      event_r             <= '0;
+      cnt_burst_r         <= 1'b0;
+      cnt_hdr_corrected_r <= 1'b0;
+      cnt_hdr_failed_r    <= 1'b0;
+      cnt_truncated_r     <= 1'b0;
+      cnt_burst_dropped_r <= 1'b0;
+      cnt_cw_dropped_r    <= '0;
+    end else begin
+      // Framing stops on a header error, on loss of signal and on a start that
+      // is not followed. A followed start keeps the framing it just began.
+      burst_stop_r <= (i_frame_start && !i_enable) || header_error
+                      || (!i_frame_start && i_los && (in_header || (in_payload && !i_burst_done)));
+      abort_r <= ends_early || abandon;
+
+      cnt_burst_r <= follow;
+      cnt_hdr_corrected_r <= in_header && i_hdr_done && i_hdr_ok && i_hdr_corrected
+                             && !i_frame_start && !i_los;
+      cnt_hdr_failed_r <= header_error;
+      cnt_truncated_r <= truncate;
+      cnt_burst_dropped_r <= drop_record && (i_drop_cw_num == '0);
+      cnt_cw_dropped_r <= drop_record ? CNT_INC_W'(declared - {1'b0, i_drop_cw_num}) : '0;
+
+      event_valid_r <= header_error || truncate || drop_record;
+      event_r.burst_num <= burst_num_r;
+      if (header_error) begin
+        event_r.rec_type <= REC_HDR_ERROR;
+        event_r.m_code   <= i_hdr_mode.m_code;
+        event_r.rate     <= i_hdr_mode.rate;
+        event_r.cw_num   <= '0;
+      end else if (drop_record) begin
+        event_r.rec_type <= REC_DROPPED;
+        event_r.m_code   <= mode_r.m_code;
+        event_r.rate     <= mode_r.rate;
+        event_r.cw_num   <= i_drop_cw_num;
+      end else begin
+        event_r.rec_type <= REC_TRUNCATED;
+        event_r.m_code   <= mode_r.m_code;
+        event_r.rate     <= mode_r.rate;
+        event_r.cw_num   <= i_cw_index;
+      end
+    end
+  end
+
+  assign o_burst_stop        = burst_stop_r;
+  assign o_abort             = abort_r;
+  assign o_event_valid       = event_valid_r;
+  assign o_event             = event_r;
+  assign o_cnt_burst         = cnt_burst_r;
+  assign o_cnt_hdr_corrected = cnt_hdr_corrected_r;
+  assign o_cnt_hdr_failed    = cnt_hdr_failed_r;
+  assign o_cnt_truncated     = cnt_truncated_r;
+  assign o_cnt_burst_dropped = cnt_burst_dropped_r;
+  assign o_cnt_cw_dropped    = cnt_cw_dropped_r;
+  assign o_state             = state_r;
+  assign o_burst_num         = burst_num_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_one_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {header_error, truncate, drop_record}
+  ));
+  a_drop_in_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+    drop_record |-> (i_drop_cw_num <= mode_r.count_minus1));
+  a_state_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r inside {BST_IDLE, BST_SEARCH, BST_HEADER, BST_PAD, BST_PAYLOAD});
+  a_no_record_in_srst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_srst |=> !event_valid_r);
+`endif
+
+endmodule
