@@ -1,0 +1,99 @@
+# =============================================================================
+# Makefile : lint, test, elaboration and model targets
+# =============================================================================
+
+.DEFAULT_GOAL := help
+
+SHELL        := /bin/bash
+PYTHON       ?= python3
+VERILATOR    ?= verilator
+SLANG        ?= slang
+YOSYS        ?= yosys
+
+BUILD_DIR    := build
+TOP          := cpd_top
+TOP_FLIST    := rtl/cpd_top.f
+LINT_WAIVERS := rtl/lint/cpd_lint.vlt
+ELAB_WAIVERS := rtl/lint/elab_waivers.txt
+TEST_TIMEOUT ?= 900
+
+# -----------------------------------------------------------------------------
+# Shipped builds
+# -----------------------------------------------------------------------------
+BUILDS          := default max_m_64 no_acq
+PARAMS_default  :=
+PARAMS_max_m_64 := MAX_M=64
+PARAMS_no_acq   := EN_ACQ=0
+
+# Unit fragments append to these
+TESTS   :=
+MUTANT_UNITS :=
+
+-include mk/*.mk
+
+.PHONY: help lint test elab mutants fer $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+# -----------------------------------------------------------------------------
+# Help
+# -----------------------------------------------------------------------------
+help:
+	@echo "make lint     Verilator -Wall and slang on cpd_top, every shipped build"
+	@echo "make test     every target in TESTS, ends with 'N passed, N failed'"
+	@echo "make elab     Yosys elaboration check, every shipped build"
+	@echo "make mutants  mutants of the units in MUTANT_UNITS"
+	@echo "make fer      frame error rate, bit-true against floating point (long)"
+	@echo "Builds: $(BUILDS)"
+	@echo "Tests:  $(TESTS)"
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@test -f rtl/top/cpd_top.sv || { echo "lint $*: rtl/top/cpd_top.sv is missing"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/infra/lint/$*
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) \
+	  $(addprefix -G,$(PARAMS_$*)) \
+	  $(LINT_WAIVERS) -f $(TOP_FLIST)
+	$(SLANG) --top $(TOP) -f rtl/lint/slang.f \
+	  $(addprefix -G ,$(PARAMS_$*)) \
+	  -f $(TOP_FLIST)
+	@echo "lint $*: clean"
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+test:
+	$(PYTHON) dv/bin/run_tests.py --timeout $(TEST_TIMEOUT) \
+	  --known-failures dv/known_failures.txt \
+	  --log-dir $(BUILD_DIR)/infra/tests -- $(TESTS)
+
+# -----------------------------------------------------------------------------
+# Elaboration check
+# -----------------------------------------------------------------------------
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	@test -f rtl/top/cpd_top.sv || { echo "elab $*: rtl/top/cpd_top.sv is missing"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/infra/elab/$*
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/infra/elab/$*/yosys.log \
+	  -p "read_slang --top $(TOP) $(addprefix -G ,$(PARAMS_$*)) -f rtl/lint/slang.f -f rtl/lint/elab_macros.f -f dv/models/cpd_fakeram.f -f $(TOP_FLIST)" \
+	  -p "script syn/elab.ys" \
+	  -p "write_rtlil $(BUILD_DIR)/infra/elab/$*/design.il"
+	$(PYTHON) dv/bin/elab_check.py --waivers $(ELAB_WAIVERS) \
+	  --log $(BUILD_DIR)/infra/elab/$*/yosys.log \
+	  --rtlil $(BUILD_DIR)/infra/elab/$*/design.il
+	@echo "elab $*: clean"
+
+# -----------------------------------------------------------------------------
+# Mutants and accuracy
+# -----------------------------------------------------------------------------
+mutants:
+	$(PYTHON) dv/mutants/run.py --table dv/mutants/mutants.tsv \
+	  --build-dir $(BUILD_DIR)/infra/mutants --timeout $(TEST_TIMEOUT) \
+	  $(addprefix --unit ,$(MUTANT_UNITS))
+
+fer:
+	@mkdir -p $(BUILD_DIR)/fer
+	$(PYTHON) dv/model/fer.py --out $(BUILD_DIR)/fer

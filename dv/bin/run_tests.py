@@ -1,0 +1,121 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_tests.py : runs make test targets with a time limit
+# =============================================================================
+
+import argparse
+import os
+import signal
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor, as_completed
+
+
+# -----------------------------------------------------------------------------
+# Known failures
+# -----------------------------------------------------------------------------
+def read_known_failures(path):
+    known = {}
+    if not os.path.exists(path):
+        return known
+    with open(path, encoding="utf-8") as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.strip()
+            if not line or line.startswith("#"):
+                continue
+            fields = line.split(None, 1)
+            if len(fields) < 2:
+                sys.exit(f"{path}:{number}: a known failure needs a reason")
+            known[fields[0]] = fields[1].strip()
+    return known
+
+
+# -----------------------------------------------------------------------------
+# One target
+# -----------------------------------------------------------------------------
+def run_target(target, timeout, log_dir):
+    log_path = os.path.join(log_dir, f"{target}.log")
+    start = time.monotonic()
+    with open(log_path, "w", encoding="utf-8") as log:
+        # Each target gets its own process group so that a time-out can end
+        # the simulator below make as well as make itself.
+        process = subprocess.Popen(
+            [os.environ.get("MAKE", "make"), "--no-print-directory", target],
+            stdout=log,
+            stderr=subprocess.STDOUT,
+            start_new_session=True,
+        )
+        try:
+            code = process.wait(timeout=timeout)
+            status = "pass" if code == 0 else f"exit {code}"
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            status = f"time-out after {timeout} s"
+    return target, status, time.monotonic() - start, log_path
+
+
+def tail(path, lines=15):
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        return handle.readlines()[-lines:]
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser(description="Run make test targets.")
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--known-failures", default="dv/known_failures.txt")
+    parser.add_argument("--log-dir", default="build/infra/tests")
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("TEST_JOBS", "1")))
+    parser.add_argument("targets", nargs="*")
+    args = parser.parse_args()
+
+    targets = list(dict.fromkeys(args.targets))
+    if not targets:
+        print("no test targets in TESTS")
+        print("0 passed, 1 failed")
+        return 1
+
+    known = read_known_failures(args.known_failures)
+    os.makedirs(args.log_dir, exist_ok=True)
+
+    passed = []
+    failed = []
+    expected = []
+    unexpected_pass = []
+
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_target, t, args.timeout, args.log_dir) for t in targets]
+        for future in as_completed(futures):
+            target, status, seconds, log_path = future.result()
+            ok = status == "pass"
+            if target in known:
+                if ok:
+                    unexpected_pass.append(target)
+                    print(f"XPASS {target:<32} {seconds:7.1f} s  listed as a known failure")
+                else:
+                    expected.append(target)
+                    print(f"XFAIL {target:<32} {seconds:7.1f} s  {status}: {known[target]}")
+            elif ok:
+                passed.append(target)
+                print(f"PASS  {target:<32} {seconds:7.1f} s")
+            else:
+                failed.append(target)
+                print(f"FAIL  {target:<32} {seconds:7.1f} s  {status}, log {log_path}")
+                for line in tail(log_path):
+                    print(f"      | {line.rstrip()}")
+            sys.stdout.flush()
+
+    if unexpected_pass:
+        print(f"known failures that now pass: {' '.join(sorted(unexpected_pass))}")
+    if expected:
+        print(f"{len(expected)} expected failures: {' '.join(sorted(expected))}")
+    print(f"{len(passed) + len(unexpected_pass)} passed, {len(failed)} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,5 @@
+// =============================================================================
+// cpd_lint.vlt : Verilator lint waivers
+// =============================================================================
+
+`verilator_config

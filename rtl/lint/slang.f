@@ -1,0 +1,6 @@
+// =============================================================================
+// slang.f : slang options for lint and elaboration
+// =============================================================================
+
+-Werror
+--error-limit=0
