@@ -186,14 +186,14 @@ Offset   Name         Access Reset        Description
 0x004    VERSION      RO     see below    Version and build options
 0x008    CTRL         RW     see below    Enables, soft reset, decoder settings
 0x00C    ERROR        W1C    0x00000000   Sticky error flags
-0x010    FT_RATE      RW     0x00000000   Forced timing rate word
+0x010    FT_RATE      RW     0x08000000   Forced timing rate word
 0x014    FT_PHASE     RW     0x00000000   Forced timing slot phase
 0x018    FT_START     RW     0x00000000   Forced start time on the time base
 0x01C    FT_ARM       WO     0x00000000   Arms one forced start
 0x020    FM_MODE      RW     0x00000008   Forced mode
-0x030    LOOP_GAIN    RW     see below    Tracking loop shifts
-0x034    LOCK_THR     RW     see below    Lock threshold
-0x038    LOS_SYMS     RW     see below    Loss-of-signal length
+0x030    LOOP_GAIN    RW     0x00000606   Tracking loop shifts
+0x034    LOCK_THR     RW     0x00000200   Lock threshold
+0x038    LOS          RW     0x00000218   Loss-of-signal settings
 0x080    STATUS       RO     see below    Burst state, lock, half-buffers
 0x084    TIMEBASE     RO     0x00000000   Time base
 0x088    BURST_NUM    RO     0x00000000   Number of the current or last burst
@@ -267,18 +267,22 @@ Bits   Field          Set when
 Forced timing
 ^^^^^^^^^^^^^
 
-FT_RATE, FT_PHASE and FT_START are 32-bit RW registers. The formats of the
-rate word and the slot phase, and the rule for the start time, are those of
-the Slot Assignment and Tracking chapter. FT_START is a time on the time
-base.
+FT_RATE, FT_PHASE and FT_START are 32-bit RW registers. The rate word R is
+the number of slots per cycle in unsigned 8.24 format, 0x08000000 at
+nominal rate. The slot phase P is the NCO position in the same format at
+the start window, within a lead-in symbol of 20 slots. FT_START is the value
+of the time base in the start window. The ranges of R and P and the timing
+of the header that follows are given in the Forced timing section of the
+Slot Assignment and Tracking chapter.
 
 A write of 1 to FT_ARM bit 0 arms one start with the values that FT_RATE,
 FT_PHASE and FT_START hold at that moment. Later writes to them do not
 change a pending start. One start can be pending. An arm written while one
-is pending replaces it. A pending start survives loss of signal and the end
-of a burst, and is cleared only when it fires, by the soft reset or by
-i_rst_n. An arm written while the soft reset runs is ignored.
-STATUS.ARM_PENDING shows a pending start.
+is pending replaces it. A start time in the past fires after the time base
+wraps. A pending start survives loss of signal and the end of a burst, and
+is cleared when it fires, when FT_EN is cleared, by the soft reset and by
+i_rst_n. An arm written while FT_EN is clear or the soft reset runs has no
+effect. STATUS.ARM_PENDING shows a pending start.
 
 Forced mode
 ^^^^^^^^^^^
@@ -300,10 +304,24 @@ the response is SLVERR and ERROR.FM_REFUSED is set.
 Tracking loop
 ^^^^^^^^^^^^^
 
-LOOP_GAIN, LOCK_THR and LOS_SYMS hold the proportional and integral shifts
-of the slot loop, the lock threshold and the loss-of-signal length. Their
-fields, formats and reset values are those given for them in the Slot
-Assignment and Tracking chapter.
+The loop and loss-of-signal settings are given in the following table.
+Their meaning is defined in the Tracking loop and Loss of signal sections of
+the Slot Assignment and Tracking chapter. They are applied to the next
+symbol that cpd_track processes.
+
+========== ====== =========== ====== ==========================================
+Register   Bits   Field       Reset  Description
+========== ====== =========== ====== ==========================================
+LOOP_GAIN  3:0    KP          6      Proportional shift
+LOOP_GAIN  11:8   KI          6      Integral shift
+LOCK_THR   15:0   THRESHOLD   0x200  Lock threshold on the error average
+LOS        7:0    SYMS        24     Dark symbols in a row for loss of
+                                     signal, 0 disables it
+LOS        11:8   LEVEL       2      A symbol is dark when its pulse count is
+                                     below this value
+========== ====== =========== ====== ==========================================
+
+Unlisted bits of these registers read zero and ignore writes.
 
 Status
 ^^^^^^

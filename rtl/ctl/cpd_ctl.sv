@@ -53,6 +53,7 @@ module cpd_ctl
     output logic        [ LOOP_SHIFT_W-1:0] o_loop_ki,
     output logic        [   LOCK_THR_W-1:0] o_lock_thr,
     output logic        [   LOS_SYMS_W-1:0] o_los_syms,
+    output logic        [  LOS_LEVEL_W-1:0] o_los_level,
     output logic                            o_burst_stop,
     input  logic                            i_frame_start,
     input  field_e                          i_field,
@@ -198,6 +199,7 @@ module cpd_ctl
       .o_loop_ki     (o_loop_ki),
       .o_lock_thr    (o_lock_thr),
       .o_los_syms    (o_los_syms),
+      .o_los_level   (o_los_level),
       .o_cnt_clear   (cnt_clear)
   );
 

@@ -20,7 +20,7 @@ package cpd_ctl_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_FM_MODE = 12'h020;
   localparam logic [AXIL_ADDR_W-1:0] REG_LOOP_GAIN = 12'h030;
   localparam logic [AXIL_ADDR_W-1:0] REG_LOCK_THR = 12'h034;
-  localparam logic [AXIL_ADDR_W-1:0] REG_LOS_SYMS = 12'h038;
+  localparam logic [AXIL_ADDR_W-1:0] REG_LOS = 12'h038;
   localparam logic [AXIL_ADDR_W-1:0] REG_STATUS = 12'h080;
   localparam logic [AXIL_ADDR_W-1:0] REG_TIMEBASE = 12'h084;
   localparam logic [AXIL_ADDR_W-1:0] REG_BURST_NUM = 12'h088;
@@ -70,12 +70,16 @@ package cpd_ctl_pkg;
   localparam int LOOP_SHIFT_W = 4;
   localparam int LOCK_THR_W = 16;
   localparam int LOS_SYMS_W = 8;
+  localparam int LOS_LEVEL_W = 4;
+  localparam int LOS_LEVEL_LSB = 8;
+  localparam logic [TIMEBASE_W-1:0] FT_RATE_RESET = 32'h0800_0000;
   localparam int LOOP_KI_LSB = 8;
 
-  localparam logic [LOOP_SHIFT_W-1:0] LOOP_KP_RESET = 4'd4;
-  localparam logic [LOOP_SHIFT_W-1:0] LOOP_KI_RESET = 4'd10;
-  localparam logic [LOCK_THR_W-1:0] LOCK_THR_RESET = 16'd64;
-  localparam logic [LOS_SYMS_W-1:0] LOS_SYMS_RESET = 8'd16;
+  localparam logic [LOOP_SHIFT_W-1:0] LOOP_KP_RESET = 4'd6;
+  localparam logic [LOOP_SHIFT_W-1:0] LOOP_KI_RESET = 4'd6;
+  localparam logic [LOCK_THR_W-1:0] LOCK_THR_RESET = 16'h0200;
+  localparam logic [LOS_SYMS_W-1:0] LOS_SYMS_RESET = 8'd24;
+  localparam logic [LOS_LEVEL_W-1:0] LOS_LEVEL_RESET = 4'd2;
 
   // ---------------------------------------------------------------------------
   // Soft reset

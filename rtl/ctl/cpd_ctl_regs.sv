@@ -49,6 +49,7 @@ module cpd_ctl_regs
     output logic         [ LOOP_SHIFT_W-1:0] o_loop_ki,
     output logic         [   LOCK_THR_W-1:0] o_lock_thr,
     output logic         [   LOS_SYMS_W-1:0] o_los_syms,
+    output logic         [  LOS_LEVEL_W-1:0] o_los_level,
     output logic                             o_cnt_clear
 );
 
@@ -78,6 +79,8 @@ module cpd_ctl_regs
   logic  [LOOP_SHIFT_W-1:0] loop_ki_r;
   logic  [  LOCK_THR_W-1:0] lock_thr_r;
   logic  [  LOS_SYMS_W-1:0] los_syms_r;
+  logic  [ LOS_LEVEL_W-1:0] los_level_r;
+  logic  [ AXIL_DATA_W-1:0] los_read;
 
   // ---------------------------------------------------------------------------
   // Write decode
@@ -97,7 +100,7 @@ module cpd_ctl_regs
     word = {addr, 2'b00};
     case (word)
       REG_ID, REG_VERSION, REG_CTRL, REG_ERROR, REG_FT_RATE, REG_FT_PHASE, REG_FT_START,
-      REG_FT_ARM, REG_FM_MODE, REG_LOOP_GAIN, REG_LOCK_THR, REG_LOS_SYMS, REG_STATUS,
+      REG_FT_ARM, REG_FM_MODE, REG_LOOP_GAIN, REG_LOCK_THR, REG_LOS, REG_STATUS,
       REG_TIMEBASE, REG_BURST_NUM, REG_CNT_CLEAR, RSV_TRACK:
       return 1'b1;
       default: begin
@@ -147,7 +150,8 @@ module cpd_ctl_regs
   assign fm_candidate = fm_merged[FM_MODE_W-1:0];
   assign loop_merged = merge(loop_read, i_wr_data, i_wr_strb);
   assign lock_merged = merge({16'd0, lock_thr_r}, i_wr_data, i_wr_strb);
-  assign los_merged = merge({24'd0, los_syms_r}, i_wr_data, i_wr_strb);
+  assign los_read = {20'd0, los_level_r, los_syms_r};
+  assign los_merged = merge(los_read, i_wr_data, i_wr_strb);
   assign fm_refused   = (M_128_REFUSED && (fm_candidate.m_code == M_128)) || (fm_candidate.rate == RATE_RSV);
 
   assign wr_ctrl = i_wr_en && (i_wr_addr[AXIL_ADDR_W-1:2] == REG_CTRL[AXIL_ADDR_W-1:2]);
@@ -188,10 +192,10 @@ module cpd_ctl_regs
       es_en_r       <= 1'b0;
       iter_max_r    <= ITER_W'(MAX_ITER);
       error_r       <= '0;
-      ft_rate_r     <= '0;
+      ft_rate_r     <= FT_RATE_RESET;
       ft_phase_r    <= '0;
       ft_start_r    <= '0;
-      armed_rate_r  <= '0;
+      armed_rate_r  <= FT_RATE_RESET;
       armed_phase_r <= '0;
       armed_start_r <= '0;
       arm_r         <= 1'b0;
@@ -201,6 +205,7 @@ module cpd_ctl_regs
       loop_ki_r     <= LOOP_KI_RESET;
       lock_thr_r    <= LOCK_THR_RESET;
       los_syms_r    <= LOS_SYMS_RESET;
+      los_level_r   <= LOS_LEVEL_RESET;
     end else begin
       // Control
       if (wr_ctrl) begin
@@ -233,7 +238,7 @@ module cpd_ctl_regs
         armed_phase_r <= ft_phase_r;
         armed_start_r <= ft_start_r;
       end
-      if (i_srst) begin
+      if (i_srst || !ft_en_r) begin
         arm_pending_r <= 1'b0;
       end else if (arm_write) begin
         arm_pending_r <= 1'b1;
@@ -254,8 +259,9 @@ module cpd_ctl_regs
       if (i_wr_en && (i_wr_addr[AXIL_ADDR_W-1:2] == REG_LOCK_THR[AXIL_ADDR_W-1:2])) begin
         lock_thr_r <= lock_merged[LOCK_THR_W-1:0];
       end
-      if (i_wr_en && (i_wr_addr[AXIL_ADDR_W-1:2] == REG_LOS_SYMS[AXIL_ADDR_W-1:2])) begin
-        los_syms_r <= los_merged[LOS_SYMS_W-1:0];
+      if (i_wr_en && (i_wr_addr[AXIL_ADDR_W-1:2] == REG_LOS[AXIL_ADDR_W-1:2])) begin
+        los_syms_r  <= los_merged[LOS_SYMS_W-1:0];
+        los_level_r <= los_merged[LOS_LEVEL_LSB+:LOS_LEVEL_W];
       end
     end
   end
@@ -299,7 +305,7 @@ module cpd_ctl_regs
       REG_FM_MODE:   o_rd_data = {21'd0, fm_mode_r};
       REG_LOOP_GAIN: o_rd_data = loop_read;
       REG_LOCK_THR:  o_rd_data = {16'd0, lock_thr_r};
-      REG_LOS_SYMS:  o_rd_data = {24'd0, los_syms_r};
+      REG_LOS:       o_rd_data = los_read;
       REG_STATUS:    o_rd_data = status_read;
       REG_TIMEBASE:  o_rd_data = i_timebase;
       REG_BURST_NUM: o_rd_data = {16'd0, i_burst_num};
@@ -328,6 +334,7 @@ module cpd_ctl_regs
   assign o_loop_ki  = loop_ki_r;
   assign o_lock_thr = lock_thr_r;
   assign o_los_syms = los_syms_r;
+  assign o_los_level = los_level_r;
 
   logic unused_bus;
   assign unused_bus = ^{i_rd_en, i_wr_addr[1:0], i_rd_addr[1:0]};
