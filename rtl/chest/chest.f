@@ -1,0 +1,1 @@
+rtl/chest/cpd_chest.sv

@@ -1,0 +1,1 @@
+rtl/cwbuf/cpd_cwbuf.sv
