@@ -1,0 +1,2 @@
+rtl/ingest/cpd_ingest_pkg.sv
+rtl/ingest/cpd_ingest.sv

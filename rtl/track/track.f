@@ -1,0 +1,1 @@
+rtl/track/cpd_track.sv
