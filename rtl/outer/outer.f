@@ -1,1 +1,3 @@
+rtl/outer/cpd_outer_pi.sv
+rtl/outer/cpd_outer_engine.sv
 rtl/outer/cpd_outer.sv
