@@ -1,0 +1,269 @@
+# =============================================================================
+# rx.py : window check, slot assignment, NCO loop and framing
+# =============================================================================
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import code
+
+# -----------------------------------------------------------------------------
+# Formats
+# -----------------------------------------------------------------------------
+ONE_SLOT       = 1 << 24
+TICK_STEP      = 1 << 20
+NOMINAL_RATE   = 0x0800_0000
+PHASE_MAX      = 0x13FF_FFFF
+TICKS_PER_WIN  = 128
+WINDOW_MOD     = 8192
+COUNT_MAX      = 15
+LEAD_SLOTS     = 20
+FRAME_SLOTS    = 20
+HEADER_SYMS    = code.HEADER_BITS * code.HEADER_REPEAT
+PAD_SYMS       = code.PAD_SYMS
+LOOP_DELAY     = 4
+C_LIMIT        = 1 << 19
+I_LIMIT        = 1 << 13
+AVG_START      = 8191
+
+FIELD_NONE     = 0
+FIELD_SYNC     = 2
+FIELD_HEADER   = 3
+FIELD_PAD      = 4
+FIELD_PAYLOAD  = 5
+FIELD_LEAD     = 6
+
+STOP_NORMAL    = "normal"
+STOP_LOS       = "los"
+STOP_START     = "start"
+STOP_HEADER    = "header"
+STOP_NO_MODE   = "no_mode"
+STOP_SRST      = "soft_reset"
+STOP_DATA_END  = "data_end"
+
+
+@dataclass
+class LoopSettings:
+    kp:        int = 6
+    ki:        int = 6
+    lock_thr:  int = 0x200
+    los_level: int = 2
+    los_syms:  int = 24
+
+
+def rate_word(ppm):
+    return int(round(NOMINAL_RATE * (1.0 + ppm * 1e-6)))
+
+
+def clamp(value, low, high):
+    return max(low, min(high, value))
+
+
+# -----------------------------------------------------------------------------
+# Symbols
+# -----------------------------------------------------------------------------
+@dataclass
+class Symbol:
+    index:     int
+    field:     int
+    length:    int
+    data:      int
+    counts:    np.ndarray
+    tsum:      np.ndarray
+    end_cycle: int = -1
+
+    def guard_sum(self):
+        return int(self.counts[self.data:].sum())
+
+    def pulse_slot(self):
+        return int(np.argmax(self.counts[:self.data]))
+
+
+@dataclass
+class Frame:
+    start:        int
+    symbols:      list = field(default_factory=list)
+    stop:         str = ""
+    stop_cycle:   int = -1
+    stop_symbol:  int = -1
+    payload_from: int = -1
+    mode:         object = None
+    lock_cycles:  list = field(default_factory=list)
+    loop_trace:   list = field(default_factory=list)
+
+
+# -----------------------------------------------------------------------------
+# Events
+# -----------------------------------------------------------------------------
+@dataclass
+class Events:
+    """Front-end events as presented: cycle, tick within the window, window field."""
+
+    cycles:  np.ndarray
+    ticks:   np.ndarray
+    windows: np.ndarray
+
+    def accepted(self):
+        return self.windows == (self.cycles % WINDOW_MOD)
+
+    def window_errors(self):
+        return int(np.count_nonzero(~self.accepted()))
+
+
+def events_from_stream(stream, bad=None):
+    """Events of a photon stream, with an optional mask of corrupted windows."""
+    cycles = stream.cycles.astype(np.int64)
+    windows = cycles % WINDOW_MOD
+    if bad is not None:
+        windows = np.where(bad, (windows + 1) % WINDOW_MOD, windows)
+    return Events(cycles=cycles, ticks=stream.ticks % TICKS_PER_WIN, windows=windows)
+
+
+# -----------------------------------------------------------------------------
+# One frame
+# -----------------------------------------------------------------------------
+class FrameRunner:
+    """Runs the NCO, slot assignment and loop of one frame from its start.
+
+    The controller decides the payload mode after the header and when the
+    burst is over; it is called as controller.header_done(frame, symbols)
+    returning a mode_t-like (m_code, rate_code, count) or None, and
+    controller.symbol_done(frame, symbol) returning True to stop the frame
+    after that symbol.
+    """
+
+    def __init__(self, events, settings, controller):
+        self.settings = settings
+        self.controller = controller
+        keep = events.accepted()
+        self.cycles = events.cycles[keep]
+        self.ticks = events.ticks[keep]
+        self.bounds_cache = None
+
+    def _window_events(self, first, last):
+        begin = np.searchsorted(self.cycles, first, side="left")
+        end = np.searchsorted(self.cycles, last, side="left")
+        return begin, end
+
+    def run(self, start, rate, phase, end_cycle, ignore=None):
+        """Run a frame that starts in window start and is cut at end_cycle."""
+        cfg = self.settings
+        frame = Frame(start=start)
+        phi = min(phase, PHASE_MAX)
+        integral_nco = 0
+        integral = 0
+        average = AVG_START
+        dark_run = 0
+        los_end = None
+        pending = {}
+        payload_length = None
+        mode = None
+
+        index = -1
+        length = LEAD_SLOTS
+        current = self._new_symbol(-1, FIELD_LEAD, LEAD_SLOTS, 16)
+        following = None
+
+        begin, end = self._window_events(start, end_cycle)
+        pointer = begin
+        cycle = start
+        while cycle < end_cycle:
+            # slot assignment
+            while pointer < end and self.cycles[pointer] == cycle:
+                if ignore is None or not ignore(cycle):
+                    position = phi + int(self.ticks[pointer]) * TICK_STEP
+                    slot = position >> 24
+                    timing = 2 * ((position & (ONE_SLOT - 1)) >> 19) - 31
+                    target = current
+                    if slot >= length:
+                        if following is None:
+                            following = self._next_symbol(index + 1, frame, payload_length)
+                        target = following
+                        slot -= length
+                    if target is not None and slot < target.length:
+                        target.counts[slot] = min(COUNT_MAX, target.counts[slot] + 1)
+                        target.tsum[slot] += timing
+                pointer += 1
+
+            # window update, with any loop output due in this symbol
+            correction = 0
+            if index in pending:
+                correction, integral_nco = pending.pop(index)
+            phi = phi + rate + integral_nco - correction
+            completed = None
+            if phi >= length * ONE_SLOT:
+                phi -= length * ONE_SLOT
+                completed = current
+                completed.end_cycle = cycle
+                if following is None:
+                    following = self._next_symbol(index + 1, frame, payload_length)
+                current = following
+                following = None
+                index += 1
+                length = current.length if current is not None else FRAME_SLOTS
+            cycle += 1
+
+            if current is None:
+                frame.symbols.append(completed)
+                frame.stop, frame.stop_cycle = STOP_NO_MODE, cycle
+                return frame
+
+            if completed is None or completed.field == FIELD_LEAD:
+                continue
+
+            # symbol done
+            frame.symbols.append(completed)
+            if completed.field in (FIELD_SYNC, FIELD_HEADER, FIELD_PAYLOAD):
+                pulse = completed.pulse_slot()
+                data_counts = completed.counts[:completed.data]
+                error = int(completed.tsum[pulse]) if data_counts.any() else 0
+                proportional = clamp((error << 18) >> cfg.kp, -C_LIMIT, C_LIMIT)
+                integral = clamp(integral - ((error << 8) >> cfg.ki), -I_LIMIT, I_LIMIT)
+                pending[completed.index + LOOP_DELAY] = (proportional, integral)
+                average = average + abs(error) - (average >> 4)
+                frame.loop_trace.append((completed.index, error, proportional, integral, average))
+                if int(data_counts[pulse]) < cfg.los_level:
+                    dark_run += 1
+                else:
+                    dark_run = 0
+                if cfg.los_syms and dark_run >= cfg.los_syms and los_end is None:
+                    los_end = completed.index + LOOP_DELAY
+
+            if completed.field == FIELD_HEADER and completed.index == HEADER_SYMS - 1:
+                mode = self.controller.header_done(frame)
+                if mode is None:
+                    frame.stop, frame.stop_cycle = STOP_HEADER, cycle
+                    return frame
+                frame.mode = mode
+                payload_length = code.m_of(mode[0]) * 5 // 4
+                frame.payload_from = HEADER_SYMS + PAD_SYMS
+                if current is not None and current.field == FIELD_PAYLOAD:
+                    raise AssertionError("payload began before the mode was known")
+
+            if los_end is not None and completed.index + 1 >= los_end:
+                frame.stop, frame.stop_cycle = STOP_LOS, cycle
+                frame.stop_symbol = completed.index
+                return frame
+
+            if self.controller.symbol_done(frame, completed):
+                frame.stop, frame.stop_cycle = STOP_NORMAL, cycle
+                return frame
+
+        frame.stop, frame.stop_cycle = STOP_START, end_cycle
+        return frame
+
+    def _next_symbol(self, index, frame, payload_length):
+        if index < HEADER_SYMS:
+            return self._new_symbol(index, FIELD_HEADER, FRAME_SLOTS, 16)
+        if index < HEADER_SYMS + PAD_SYMS:
+            return self._new_symbol(index, FIELD_PAD, FRAME_SLOTS, 16)
+        if payload_length is None:
+            return None
+        return self._new_symbol(index, FIELD_PAYLOAD, payload_length, payload_length * 4 // 5)
+
+    @staticmethod
+    def _new_symbol(index, field_code, length, data):
+        return Symbol(index=index, field=field_code, length=length, data=data,
+                      counts=np.zeros(length, dtype=np.int64),
+                      tsum=np.zeros(length, dtype=np.int64))

@@ -1,0 +1,569 @@
+# =============================================================================
+# top.py : scenario expansion and the expected record stream
+# =============================================================================
+
+import argparse
+import json
+import os
+import sys
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import buffers
+from . import chest
+from . import code
+from . import decoder
+from . import photon
+from . import records
+from . import rx
+
+# -----------------------------------------------------------------------------
+# Register map
+# -----------------------------------------------------------------------------
+REG_ID        = 0x000
+REG_VERSION   = 0x004
+REG_CTRL      = 0x008
+REG_ERROR     = 0x00C
+REG_FT_RATE   = 0x010
+REG_FT_PHASE  = 0x014
+REG_FT_START  = 0x018
+REG_FT_ARM    = 0x01C
+REG_FM_MODE   = 0x020
+REG_LOOP_GAIN = 0x030
+REG_LOCK_THR  = 0x034
+REG_LOS       = 0x038
+REG_STATUS    = 0x080
+REG_TIMEBASE  = 0x084
+REG_BURST_NUM = 0x088
+REG_CNT_BASE  = 0x100
+ID_VALUE      = 0x43504430
+
+CTRL_ENABLE   = 1 << 0
+CTRL_SRST     = 1 << 1
+CTRL_FT_EN    = 1 << 2
+CTRL_FM_EN    = 1 << 3
+CTRL_ES_EN    = 1 << 4
+
+COUNTERS = ("EVENTS", "WIN_ERRORS", "BURSTS", "SYNCS", "SYNC_MISSES", "HDR_CORRECTED",
+            "HDR_FAILED", "CW_ACCEPTED", "CW_DECODED", "CRC_PASSED", "CRC_FAILED",
+            "ITERATIONS", "CW_DROPPED", "BURSTS_DROPPED", "TRUNCATED", "REC_OVERFLOW",
+            "CW_DISCARDED", "DEC_BUSY")
+
+
+def counter(name):
+    return REG_CNT_BASE + 4 * COUNTERS.index(name)
+
+
+BUILDS = {"default": (1, 128), "max_m_64": (1, 64), "no_acq": (0, 128)}
+
+HEADER_SLOT    = (code.PREAMBLE_SYMS + code.SYNC_SYMS) * code.FRAME_SLOTS
+ESTIMATE_DELAY = 11
+SRST_CYCLES    = 16
+
+
+# -----------------------------------------------------------------------------
+# Case
+# -----------------------------------------------------------------------------
+@dataclass
+class BurstSpec:
+    m_code:      int
+    rate_code:   int
+    codewords:   int
+    sent:        float = -1.0
+    gap_slots:   int = 0
+    data:        str = "random"
+    header_flip: list = field(default_factory=list)
+    forced_mode: list = None
+    epoch:       int = 0
+
+
+class Scenario:
+    def __init__(self, case, out_dir):
+        self.case = case
+        self.out_dir = out_dir
+        self.name = case["name"]
+        self.seed = case.get("seed", self.name)
+        self.build = case.get("build", "default")
+        self.en_acq, self.max_m = BUILDS[self.build]
+        link = case.get("link", {})
+        self.link = photon.Link(**link)
+        self.slot_phase = case.get("slot_phase", 0.25)
+        self.lead_cycles = case.get("lead_cycles", 400)
+        self.tail_slots = case.get("tail_slots", 2048)
+        self.early_stop = bool(case.get("early_stop", False))
+        self.iter_max = case.get("iter_max", 8)
+        self.ready = case.get("ready_permille", 1000)
+        self.holds = case.get("holds", [])
+        self.loop = rx.LoopSettings(**case.get("loop", {}))
+        self.forced_mode = case.get("forced_mode")
+        self.rate_error_ppm = case.get("rate_error_ppm", 0.0)
+        self.bursts = [BurstSpec(**spec) for spec in case["bursts"]]
+        self.actions = case.get("actions", [])
+        self.bad_window_fraction = case.get("bad_window_fraction", 0.0)
+        self.dense = case.get("dense_cycles", [])
+        self.log = []
+
+    def rng(self, *parts):
+        return photon.named_rng("/".join([self.seed] + [str(p) for p in parts]))
+
+    # -------------------------------------------------------------------------
+    # Transmitted bursts
+    # -------------------------------------------------------------------------
+    def make_bursts(self, specs):
+        sent = []
+        for number, spec in enumerate(specs):
+            values = []
+            users = []
+            count = spec.codewords
+            full = count if spec.sent < 0 else int(np.floor(spec.sent))
+            for index in range(int(np.ceil(spec.sent)) if spec.sent >= 0 else count):
+                if spec.data == "zero":
+                    user = np.zeros(code.k_of(spec.rate_code), dtype=np.uint8)
+                else:
+                    user = code.random_user_bits(self.rng("data", spec.epoch, number, index),
+                                                 spec.rate_code)
+                users.append(user)
+                values.append(code.encode_codeword(user, spec.m_code, spec.rate_code))
+            header = code.header_encode(code.header_info(spec.m_code, spec.rate_code, count))
+            for position in spec.header_flip:
+                header[position] ^= 1
+            pulses, lengths = code.burst_symbols(spec.m_code, spec.rate_code, values,
+                                                 header_word=header)
+            if spec.sent >= 0 and spec.sent != full:
+                per = code.symbols_per_cw(spec.m_code)
+                keep = len(pulses) - len(values[-1]) + int((spec.sent - full) * per)
+                pulses, lengths = pulses[:keep], lengths[:keep]
+            burst = photon.Burst(sym_slots=lengths, pulse=pulses, gap_before=spec.gap_slots)
+            sent.append((spec, burst, users))
+        return sent
+
+    # -------------------------------------------------------------------------
+    # Forced timing words
+    # -------------------------------------------------------------------------
+    def forced_words(self, stream, first_slot):
+        """(S, R, P) that start the NCO so that header symbol 0 begins on time."""
+        header_tick = stream.slot_starts[first_slot + HEADER_SLOT]
+        seconds = header_tick / photon.TICKS_PER_CYCLE / photon.CLOCK_HZ
+        ppm = self.link.ppm + self.link.drift_ppm_s * seconds + self.rate_error_ppm
+        rate = rx.rate_word(ppm)
+        start = int(np.floor(header_tick / photon.TICKS_PER_CYCLE)) - 1
+        offset = header_tick - start * photon.TICKS_PER_CYCLE
+        windows = int(offset // photon.TICKS_PER_CYCLE)
+        tick = offset - windows * photon.TICKS_PER_CYCLE
+        phase = 20 * rx.ONE_SLOT - windows * rate - int(round(tick * rx.TICK_STEP))
+        assert 0 <= phase <= rx.PHASE_MAX, "header start too far from the start window"
+        return start, rate, phase
+
+    # -------------------------------------------------------------------------
+    # Expansion
+    # -------------------------------------------------------------------------
+    def run(self):
+        os.makedirs(self.out_dir, exist_ok=True)
+        epochs = sorted({spec.epoch for spec in self.bursts})
+        streams = []
+        sections = []
+        commands = ["# reset and set-up", "rst 16"]
+        truth = {}
+        for epoch in epochs:
+            specs = [s for s in self.bursts if s.epoch == epoch]
+            stream, frames, expected, epoch_cmds, epoch_truth = self.run_epoch(epoch, specs)
+            streams.append(stream)
+            cuttable = any(a.get("op") == "hard_reset" and a.get("epoch", 0) == epoch
+                           for a in self.actions)
+            sections.append((epoch, cuttable, expected))
+            commands += epoch_cmds
+            truth.update({f"e{epoch}_{k}": v for k, v in epoch_truth.items()})
+        commands.append("end")
+
+        rng = self.rng("lanes")
+        photon.write_events(os.path.join(self.out_dir, "events.txt"), streams, rng)
+        records.write_expected(os.path.join(self.out_dir, "expect.txt"), sections)
+        with open(os.path.join(self.out_dir, "cmd.txt"), "w") as out:
+            out.write("\n".join(commands) + "\n")
+        np.savez_compressed(os.path.join(self.out_dir, "truth.npz"), **truth)
+        total = sum(s.total_cycles for s in streams) + self.case.get("extra_cycles", 60000)
+        plusargs = [f"+cmd={self.out_dir}/cmd.txt", f"+events={self.out_dir}/events.txt",
+                    f"+expect={self.out_dir}/expect.txt", f"+seed={self.case.get('tb_seed', 1)}",
+                    f"+max_cycles={self.case.get('max_cycles', total)}"]
+        if self.case.get("latency_limit"):
+            plusargs.append(f"+latency_limit={self.case['latency_limit']}")
+        with open(os.path.join(self.out_dir, "plusargs.txt"), "w") as out:
+            out.write(" ".join(plusargs) + "\n")
+        with open(os.path.join(self.out_dir, "build.txt"), "w") as out:
+            out.write(self.build + "\n")
+        with open(os.path.join(self.out_dir, "model.log"), "w") as out:
+            out.write("\n".join(self.log) + "\n")
+        for line in self.log:
+            print(line)
+
+    def run_epoch(self, epoch, specs):
+        sent = self.make_bursts(specs)
+        rng = self.rng("photons", epoch)
+        first_tick = self.lead_cycles * photon.TICKS_PER_CYCLE + self.slot_phase * 16
+        stream = photon.generate([b for _, b, _ in sent], self.link, rng, first_tick,
+                                 tail_slots=self.tail_slots)
+        stream = photon.scatter_lanes(stream, self.rng("scatter", epoch))
+        stream = self.add_dense(stream, epoch)
+        bad = None
+        if self.bad_window_fraction > 0:
+            bad = self.rng("bad", epoch).random(stream.cycles.size) < self.bad_window_fraction
+        events = rx.events_from_stream(stream, bad)
+        if bad is not None:
+            stream.bad_mask = bad
+            self.log.append(f"epoch {epoch}: {int(bad.sum())} events with a wrong window")
+        self.log.append(f"epoch {epoch}: {stream.cycles.size} events, {stream.lost} lost at the"
+                        f" front end, {stream.total_cycles} cycles")
+
+        # forced starts
+        starts = [self.forced_words(stream, first) for first in stream.burst_first]
+        commands = self.epoch_commands(epoch, specs, starts, stream)
+
+        # receive model
+        soft_resets = [a for a in self.actions if a.get("op") == "soft_reset"
+                       and a.get("epoch", 0) == epoch]
+        controller = Controller(self, specs)
+        runner = rx.FrameRunner(events, self.loop, controller)
+        frames = []
+        for index, (start, rate, phase) in enumerate(starts):
+            limit = starts[index + 1][0] if index + 1 < len(starts) else stream.total_cycles
+            for action in soft_resets:
+                if start < action["cycle"] < limit:
+                    limit = action["cycle"]
+            controller.begin(index)
+            frame = runner.run(start, rate, phase, limit)
+            frames.append(frame)
+            self.log.append(f"burst {index}: stop {frame.stop} at cycle {frame.stop_cycle},"
+                            f" {len(frame.symbols)} symbols")
+
+        # codewords, estimates and the flow
+        expected, truth = self.assemble(epoch, specs, sent, stream, frames, controller)
+        return stream, frames, expected, commands, truth
+
+    def add_dense(self, stream, epoch):
+        """Add one event in every cycle of the given ranges."""
+        ranges = [d for d in self.dense if d.get("epoch", 0) == epoch]
+        if not ranges:
+            return stream
+        rng = self.rng("dense", epoch)
+        cycles = [stream.cycles]
+        ticks = [stream.ticks]
+        for item in ranges:
+            span = np.arange(item["from"], item["to"])
+            cycles.append(span)
+            ticks.append(span * photon.TICKS_PER_CYCLE + rng.integers(0, 128, span.size))
+        cycles = np.concatenate(cycles)
+        ticks = np.concatenate(ticks)
+        order = np.lexsort((ticks, cycles))
+        cycles, ticks = cycles[order], ticks[order]
+        rank = np.arange(ticks.size) - np.searchsorted(cycles, cycles, side="left")
+        keep = rank < photon.FE_LANES
+        stream.lost += int(np.count_nonzero(~keep))
+        stream.cycles, stream.ticks, stream.lanes = cycles[keep], ticks[keep], rank[keep]
+        return photon.scatter_lanes(stream, self.rng("dense-scatter", epoch))
+
+    # -------------------------------------------------------------------------
+    # Host commands
+    # -------------------------------------------------------------------------
+    def ctrl_value(self, fm_en):
+        value = CTRL_ENABLE | CTRL_FT_EN | (self.iter_max << 8)
+        if fm_en:
+            value |= CTRL_FM_EN
+        if self.early_stop:
+            value |= CTRL_ES_EN
+        return value
+
+    def epoch_commands(self, epoch, specs, starts, stream):
+        cmds = []
+        if epoch > 0:
+            cmds += ["# hard reset", f"rst {self.case.get('reset_cycles', 8)}"]
+        cmds += [f"rd {REG_ID:03x} {ID_VALUE:08x} ffffffff 0",
+                 f"rd {REG_VERSION:03x} {self.version():08x} ffffffff 0"]
+        loop = self.loop
+        cmds += [f"wr {REG_LOOP_GAIN:03x} {loop.kp | (loop.ki << 8):08x} 0",
+                 f"wr {REG_LOCK_THR:03x} {loop.lock_thr:08x} 0",
+                 f"wr {REG_LOS:03x} {loop.los_syms | (loop.los_level << 8):08x} 0"]
+        actions = sorted([a for a in self.actions if a.get("epoch", 0) == epoch
+                          and "cycle" in a], key=lambda a: a["cycle"])
+        fm_first = self.forced_mode_of(specs[0])
+        cmds.append(f"wr {REG_CTRL:03x} {self.ctrl_value(fm_first is not None):08x} 0")
+        previous = None
+        for index, (spec, (start, rate, phase)) in enumerate(zip(specs, starts)):
+            when = 60 if previous is None else previous + 400
+            assert when + 40 < start, "no time to arm burst %d" % index
+            while actions and actions[0]["cycle"] <= when:
+                cmds += self.action_commands(actions.pop(0), spec)
+            cmds += [f"# burst {index}", f"at {when}"]
+            fm = self.forced_mode_of(spec)
+            if fm is not None:
+                mode = fm[0] | (fm[1] << 2) | ((fm[2] - 1) << 4)
+                cmds.append(f"wr {REG_FM_MODE:03x} {mode:08x} 0")
+            if index > 0 and (fm is None) != (self.forced_mode_of(specs[index - 1]) is None):
+                cmds.append(f"wr {REG_CTRL:03x} {self.ctrl_value(fm is not None):08x} 0")
+            cmds += [f"wr {REG_FT_RATE:03x} {rate:08x} 0", f"wr {REG_FT_PHASE:03x} {phase:08x} 0",
+                     f"wr {REG_FT_START:03x} {start & 0xFFFFFFFF:08x} 0",
+                     f"wr {REG_FT_ARM:03x} 00000001 0"]
+            previous = start
+        for action in actions:
+            cmds += self.action_commands(action, specs[-1])
+        for action in self.actions:
+            if action.get("epoch", 0) == epoch and "cycle" not in action:
+                cmds += self.action_commands(action, specs[-1])
+        if not any(a.get("op") == "hard_reset" and a.get("epoch", 0) == epoch
+                   for a in self.actions):
+            cmds += ["# drain", f"wait_done {self.case.get('drain_cycles', 400000)}", "wait 2000",
+                     f"show BURSTS {counter('BURSTS'):03x}",
+                     f"show CW_ACCEPTED {counter('CW_ACCEPTED'):03x}",
+                     f"show CW_DROPPED {counter('CW_DROPPED'):03x}",
+                     f"show EVENTS {counter('EVENTS'):03x}",
+                     f"show WIN_ERRORS {counter('WIN_ERRORS'):03x}",
+                     f"show DEC_BUSY {counter('DEC_BUSY'):03x}",
+                     f"show CW_DISCARDED {counter('CW_DISCARDED'):03x}"]
+        return cmds
+
+    def action_commands(self, action, spec):
+        op = action["op"]
+        if op == "ready":
+            return [f"at {action['cycle']}", f"ready {action['permille']}"]
+        if op == "hold":
+            return [f"at {action['cycle']}", f"hold {action['value']}"]
+        if op == "soft_reset":
+            # hold the output after the given beat count, then reset
+            cmds = ["# soft reset"]
+            if "after_beats" in action:
+                cmds += [f"wait_beats {action['after_beats']} 200000", "hold 1"]
+            cmds += [f"at {action['cycle'] - 1}",
+                     f"wr {REG_CTRL:03x} {self.ctrl_value(False) | CTRL_SRST:08x} 0",
+                     "wait 15",
+                     f"rd {REG_STATUS:03x} 00000000 00000020 0",
+                     f"rd {REG_CTRL:03x} 00000000 00000002 0",
+                     "wait 200", "hold 0"]
+            return cmds
+        if op == "hard_reset":
+            return [f"# hard reset in mid-traffic", f"at {action['cycle']}"]
+        if op == "busy_mark":
+            return [f"at {action['cycle']}", f"busy_mark {counter('DEC_BUSY'):03x}"]
+        if op == "busy_check":
+            return [f"at {action['cycle']}",
+                    f"busy_check {counter('DEC_BUSY'):03x} {action['limit_permille']}"]
+        raise ValueError(f"unknown action {op}")
+
+    def forced_mode_of(self, spec):
+        if spec.forced_mode is not None:
+            return spec.forced_mode
+        return self.forced_mode
+
+    def version(self):
+        return (1 << 8) | (self.en_acq << 16) | (self.max_m << 24)
+
+    # -------------------------------------------------------------------------
+    # Codewords and records
+    # -------------------------------------------------------------------------
+    def assemble(self, epoch, specs, sent, stream, frames, controller):
+        codewords = []
+        decodes = []
+        events = []
+        for number, frame in enumerate(frames):
+            burst_num = controller.burst_nums.get(number)
+            if frame.mode is None:
+                if frame.stop == rx.STOP_HEADER:
+                    head = controller.headers[number]
+                    key = ("hdr", number)
+                    events.append((frame.stop_cycle, key))
+                    controller.event_records[key] = records.Record(
+                        rec_type=records.REC_HDR_ERROR, m_code=head.m_code,
+                        rate_code=head.rate_code, cw_num=0, burst_num=burst_num)
+                continue
+            m_code, rate_code, count = frame.mode
+            per = code.symbols_per_cw(m_code)
+            payload = [s for s in frame.symbols if s.field == rx.FIELD_PAYLOAD]
+            first_slot = stream.burst_first[number] + HEADER_SLOT + \
+                (rx.HEADER_SYMS + rx.PAD_SYMS) * rx.FRAME_SLOTS
+            complete = len(payload) // per
+            for index in range(min(complete, count)):
+                symbols = payload[index * per:(index + 1) * per]
+                estimate = chest.estimate_symbols(symbols, m_code)
+                counts = np.stack([s.counts[:s.data] for s in symbols])
+                last_slot = first_slot + (index + 1) * per * (code.m_of(m_code) * 5 // 4) - 1
+                start_cycle = payload[index * per - 1].end_cycle + 1 if index else \
+                    frame.symbols[rx.HEADER_SYMS + rx.PAD_SYMS - 1].end_cycle + 1
+                cw = buffers.Codeword(
+                    burst=number, number=index, m_code=m_code, rate_code=rate_code,
+                    start=start_cycle, mid=symbols[per // 2].end_cycle,
+                    end=symbols[-1].end_cycle + ESTIMATE_DELAY, complete=True,
+                    iterations=self.iter_max)
+                cw.truth_last = photon.slot_cycle(stream, last_slot, end=True)
+                cw.estimate = estimate
+                cw.counts = counts
+                codewords.append(cw)
+            if complete < count and frame.stop in (rx.STOP_LOS, rx.STOP_START):
+                index = complete
+                start_cycle = payload[index * per - 1].end_cycle + 1 if index else \
+                    frame.symbols[rx.HEADER_SYMS + rx.PAD_SYMS - 1].end_cycle + 1
+                cw = buffers.Codeword(
+                    burst=number, number=index, m_code=m_code, rate_code=rate_code,
+                    start=start_cycle, mid=start_cycle + 1, end=frame.stop_cycle,
+                    complete=False)
+                codewords.append(cw)
+                key = ("trunc", number, index)
+                events.append((frame.stop_cycle + 2, key))
+                controller.event_records[key] = records.Record(
+                    rec_type=records.REC_TRUNCATED, m_code=m_code, rate_code=rate_code,
+                    cw_num=index, burst_num=burst_num)
+                # a partial codeword that started after its half-buffer was refused
+                # is already dropped; the check below removes that record
+
+        def beats_of(key):
+            if key[0] == "cw":
+                return code.data_words(codewords[key[1]].rate_code) + 1
+            return 1
+
+        holds = [(h["from"], h["to"]) for h in self.holds if h.get("epoch", 0) == epoch]
+        flow = buffers.simulate(codewords, events, self.max_m, self.ready / 1000.0, holds,
+                                beats_of)
+        self.log.append(f"epoch {epoch}: drop margin {flow.margin} cycles,"
+                        f" {len(flow.dropped)} codewords dropped")
+
+        # decode accepted codewords, grouped by mode
+        accepted = [cw for cw in codewords if cw.accepted]
+        groups = {}
+        for cw in accepted:
+            groups.setdefault((cw.m_code, cw.rate_code), []).append(cw)
+        for (m_code, rate_code), group in groups.items():
+            counts = np.stack([cw.counts for cw in group])
+            metric = np.stack([cw.estimate.metric for cw in group])
+            result = decoder.decode(counts, metric, m_code, rate_code, iterations=self.iter_max,
+                                    early_stop=self.early_stop)
+            for row, cw in enumerate(group):
+                cw.result = {key: value[row] for key, value in result.items()}
+
+        # records in queue order
+        expected = []
+        dropped_bursts = set()
+        soft_reset_cycle = None
+        for action in self.actions:
+            if action.get("op") == "soft_reset" and action.get("epoch", 0) == epoch:
+                soft_reset_cycle = action["cycle"]
+        for key in flow.order:
+            if key[0] == "cw":
+                cw = codewords[key[1]]
+                record = records.codeword_record(
+                    controller.burst_nums[cw.burst], cw.number, cw.m_code, cw.rate_code,
+                    cw.result, cw.estimate.ns, cw.estimate.nb, cw.truth_last)
+                record.sent = self.sent_user(sent, cw)
+                expected.append((cw.end, record))
+            elif key[0] == "drop":
+                _, burst, number = key
+                dropped_bursts.add(burst)
+                spec_mode = frames[burst].mode
+                expected.append((0, records.Record(
+                    rec_type=records.REC_DROPPED, m_code=spec_mode[0], rate_code=spec_mode[1],
+                    cw_num=number, burst_num=controller.burst_nums[burst])))
+            elif key[0] == "trunc":
+                if key[1] in dropped_bursts:
+                    continue
+                expected.append((0, controller.event_records[key]))
+            else:
+                expected.append((0, controller.event_records[key]))
+
+        out = [record for _, record in expected]
+        if soft_reset_cycle is not None:
+            out = self.apply_soft_reset(out, soft_reset_cycle)
+        for record in out:
+            if record.rec_type == records.REC_CODEWORD:
+                errors = int(np.count_nonzero(
+                    np.asarray(decoder.pack_words(record.sent, len(record.data))) !=
+                    np.asarray(record.data, dtype=object)))
+                self.log.append(
+                    f"record burst {record.burst_num} cw {record.cw_num}: crc {int(record.crc_ok)}"
+                    f" iterations {record.iterations} ns {record.ns / 256:.2f}"
+                    f" nb {record.nb / 4096:.4f} words differing from sent {errors}")
+            else:
+                self.log.append(f"record burst {record.burst_num} type {record.rec_type}"
+                                f" cw {record.cw_num}")
+        truth = {"slot_phase": photon.slot_phase(stream, np.arange(0, stream.total_cycles, 64)),
+                 "burst_first": np.array(stream.burst_first),
+                 "last_slot_cycle": np.array([getattr(cw, "truth_last", -1) for cw in codewords])}
+        return out, truth
+
+    def apply_soft_reset(self, out, cycle):
+        """Keep the record in flight at the soft reset, drop the rest of the queue."""
+        action = [a for a in self.actions if a.get("op") == "soft_reset"][0]
+        beats = 0
+        kept = []
+        for record in out:
+            kept.append(record)
+            beats += len(record.beats())
+            if beats >= action.get("after_beats", 0):
+                break
+        # records of bursts that start after the soft reset are kept
+        later = [r for r in out if getattr(r, "after_reset", False)]
+        return kept + later
+
+    @staticmethod
+    def sent_user(sent, cw):
+        spec, burst, users = sent[cw.burst]
+        return users[cw.number] if cw.number < len(users) else np.zeros(0, dtype=np.uint8)
+
+
+# -----------------------------------------------------------------------------
+# Burst controller for the receive model
+# -----------------------------------------------------------------------------
+class Controller:
+    """Header decision and burst length, as cpd_cwbuf and cpd_ctl apply them."""
+
+    def __init__(self, scenario, specs):
+        self.scenario = scenario
+        self.specs = specs
+        self.burst = 0
+        self.next_num = scenario.case.get("first_burst_num", 0)
+        self.burst_nums = {}
+        self.headers = {}
+        self.event_records = {}
+
+    def begin(self, burst):
+        self.burst = burst
+
+    def header_done(self, frame):
+        header = [s for s in frame.symbols if s.field == rx.FIELD_HEADER]
+        z0 = np.array([sum(int(s.counts[0]) for s in header[8 * p:8 * p + 8]) for p in range(16)])
+        z1 = np.array([sum(int(s.counts[8]) for s in header[8 * p:8 * p + 8]) for p in range(16)])
+        result = buffers.decode_header(z0, z1, self.scenario.max_m)
+        self.headers[self.burst] = result
+        self.burst_nums[self.burst] = self.next_num
+        self.next_num += 1
+        forced = self.scenario.forced_mode_of(self.specs[self.burst])
+        if forced is not None:
+            m_code, rate_code, count = forced
+            if rate_code == 3 or code.m_of(m_code) > self.scenario.max_m:
+                return None
+            return (m_code, rate_code, count)
+        if not result.ok:
+            return None
+        return (result.m_code, result.rate_code, result.count)
+
+    def symbol_done(self, frame, symbol):
+        if symbol.field != rx.FIELD_PAYLOAD or frame.mode is None:
+            return False
+        m_code, _, count = frame.mode
+        payload = symbol.index - frame.payload_from + 1
+        return payload >= count * code.symbols_per_cw(m_code)
+
+
+# -----------------------------------------------------------------------------
+# Command line
+# -----------------------------------------------------------------------------
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Expand a top-level scenario.")
+    parser.add_argument("--case", required=True)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args(argv)
+    with open(args.case) as handle:
+        case = json.load(handle)
+    case.setdefault("name", os.path.splitext(os.path.basename(args.case))[0])
+    Scenario(case, args.out).run()
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
