@@ -19,9 +19,10 @@ from cpd_model import decoder
 # ------------------------------------------------------------------------------
 NB_STANDARD = 0.05
 
-# ns per (M, rate) for a quick decode and one near the decoder threshold
-NS_EASY = {16: (2.0, 2.5, 3.5), 32: (1.8, 2.2, 3.0), 64: (1.6, 2.0, 2.8), 128: (1.5, 1.8, 2.6)}
-NS_HARD = {16: (1.2, 1.6, 2.4), 32: (1.0, 1.4, 2.0), 64: (0.9, 1.2, 1.8), 128: (0.8, 1.1, 1.6)}
+# ns per (M, rate) for a decode within about three iterations and for one
+# near the decoder threshold, both at nb = 0.05
+NS_EASY = {16: (1.4, 2.0, 3.0), 32: (1.5, 2.0, 3.0), 64: (1.6, 2.2, 3.2), 128: (1.8, 2.4, 3.4)}
+NS_HARD = {16: (1.0, 1.4, 2.2), 32: (1.1, 1.5, 2.3), 64: (1.2, 1.6, 2.4), 128: (1.2, 1.7, 2.6)}
 
 RATE_TAGS = ("r13", "r12", "r23")
 
