@@ -41,11 +41,328 @@ module cpd_track
     output logic                                     o_los
 );
 
-  assign o_nco         = '0;
-  assign o_nco_done    = '0;
-  assign o_frame_start = 1'b0;
-  assign o_field       = FIELD_NONE;
-  assign o_lock        = 1'b0;
-  assign o_los         = 1'b0;
+  localparam int FCOUNT_W = $clog2(HEADER_SYMS);
+  localparam logic [SLOT_IDX_W-1:0] FRAME_DATA = SLOT_IDX_W'(FRAME_M);
+  localparam logic [SLOT_IDX_W-1:0] FRAME_LEN = SLOT_IDX_W'(FRAME_SYM_SLOTS);
+  localparam logic [SYM_TAG_W-1:0] LEADIN_TAG = '1;
+  localparam logic [NCO_W-1:0] PHASE_MAX = NCO_W'((LEADIN_SLOTS << NCO_FRAC_W) - 1);
+  localparam logic [NCO_W-1:0] RATE_NOMINAL = NCO_W'(SLOTS_PER_CYCLE << NCO_FRAC_W);
+  localparam logic [NCO_W-1:0] RATE_SPAN = NCO_W'(13422);
+
+  // ---------------------------------------------------------------------------
+  // Armed start
+  // ---------------------------------------------------------------------------
+  logic                  ft_pending_r;
+  logic [     NCO_W-1:0] ft_rate_r;
+  logic [     NCO_W-1:0] ft_phase_r;
+  logic [TIMEBASE_W-1:0] ft_start_r;
+  logic                  fire;
+  logic                  preset;
+
+  assign fire   = ft_pending_r && i_ft_en && (i_timebase == ft_start_r);
+  assign preset = i_acq_preset && !i_ft_en && !fire;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_srst || !i_ft_en) begin
+      ft_pending_r <= 1'b0;
+    end else if (i_ft_arm) begin
+      ft_pending_r <= 1'b1;
+    end else if (fire) begin
+      ft_pending_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_ft_arm) begin
+      ft_rate_r  <= i_ft_rate;
+      ft_phase_r <= i_ft_phase;
+      ft_start_r <= i_ft_start;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // NCO state
+  // ---------------------------------------------------------------------------
+  nco_win_t                  win_r;
+  logic     [ SYM_TAG_W-1:0] sym_tag_r;
+  logic     [  FCOUNT_W-1:0] fcount_r;
+  logic     [     NCO_W-1:0] rate_r;
+  logic     [     NCO_W-1:0] step_r;
+  logic                      from_acq_r;
+  logic                      frame_pend_r;
+  logic                      mode_ok_r;
+  logic     [SLOT_IDX_W-1:0] payload_data_r;
+  logic     [    DONE_W-1:0] done_r;
+  logic                      frame_start_r;
+  logic                      los_wait_r;
+  logic                      mode_take;
+
+  // Loop interface
+  logic                      corr_valid;
+  logic     [ SYM_TAG_W-1:0] corr_target;
+  logic     [     NCO_W-1:0] corr_step_apply;
+  logic     [     NCO_W-1:0] corr_step_after;
+  logic                      corr_pop;
+  logic                      stop_req;
+  logic     [ SYM_TAG_W-1:0] stop_target;
+  logic                      loop_lock;
+  logic                      loop_clear;
+
+  // ---------------------------------------------------------------------------
+  // Window update
+  // ---------------------------------------------------------------------------
+  logic     [     NCO_W-1:0] step;
+  logic     [     NCO_W-1:0] pos_sum;
+  logic     [SLOT_IDX_W-1:0] sum_int;
+  logic                      wrap;
+  logic     [     NCO_W-1:0] pos_nxt;
+  logic     [    DONE_W-1:0] done_nxt;
+  logic                      frame_acq;
+
+  assign corr_pop = win_r.active && corr_valid && (corr_target == sym_tag_r);
+  assign step = corr_pop ? corr_step_apply : step_r;
+  assign pos_sum = win_r.pos + step;
+  assign sum_int = pos_sum[NCO_W-1:NCO_FRAC_W];
+  assign wrap = sum_int >= win_r.sym_len;
+  assign pos_nxt = wrap ? {sum_int - win_r.sym_len, pos_sum[NCO_FRAC_W-1:0]} : pos_sum;
+  assign done_nxt = DONE_W'(sum_int - win_r.pos[NCO_W-1:NCO_FRAC_W]);
+  assign frame_acq = i_acq_frame && !i_ft_en && win_r.active && from_acq_r && !frame_pend_r
+                     && ((win_r.field == FIELD_SYNC) || (win_r.field == FIELD_NONE));
+
+  // ---------------------------------------------------------------------------
+  // Next window
+  // ---------------------------------------------------------------------------
+  nco_win_t                 win_nxt;
+  logic     [SYM_TAG_W-1:0] tag_nxt;
+  logic     [ FCOUNT_W-1:0] fcount_nxt;
+  logic                     frame_pend_nxt;
+  logic                     ends_frame;
+  logic                     los_end;
+
+  always_comb begin
+    win_nxt        = win_r;
+    win_nxt.flush  = 1'b0;
+    win_nxt.stop   = 1'b0;
+    win_nxt.pos    = pos_nxt;
+    tag_nxt        = sym_tag_r;
+    fcount_nxt     = fcount_r;
+    frame_pend_nxt = frame_pend_r || frame_acq;
+    ends_frame     = 1'b0;
+    los_end        = 1'b0;
+
+    // Symbol change
+    if (wrap) begin
+      tag_nxt          = sym_tag_r + 1'b1;
+      fcount_nxt       = (win_r.next_field == win_r.field) ? fcount_r + 1'b1 : '0;
+      win_nxt.field    = win_r.next_field;
+      win_nxt.emit     = win_r.next_emit;
+      win_nxt.data_len = win_r.next_data_len;
+      win_nxt.sym_len  = win_r.next_data_len + (win_r.next_data_len >> 2);
+      if (!win_r.next_emit) begin
+        ends_frame     = 1'b1;
+        los_end        = stop_req && (stop_target == tag_nxt);
+        win_nxt.active = 1'b0;
+        win_nxt.stop   = 1'b1;
+      end
+      if (win_r.next_field == FIELD_HEADER) begin
+        frame_pend_nxt = 1'b0;
+      end
+    end
+
+    // Symbol that starts in the next window
+    win_nxt.next_emit     = 1'b1;
+    win_nxt.next_data_len = FRAME_DATA;
+    win_nxt.next_field    = win_nxt.field;
+    case (win_nxt.field)
+      FIELD_NONE: begin
+        win_nxt.next_field = (from_acq_r && !frame_pend_nxt) ? FIELD_SYNC : FIELD_HEADER;
+      end
+      FIELD_SYNC: begin
+        win_nxt.next_field = frame_pend_nxt ? FIELD_HEADER : FIELD_SYNC;
+      end
+      FIELD_HEADER: begin
+        if (fcount_nxt == FCOUNT_W'(HEADER_SYMS - 1)) begin
+          win_nxt.next_field = FIELD_PAD;
+        end
+      end
+      FIELD_PAD: begin
+        if (fcount_nxt == FCOUNT_W'(PAD_SYMS - 1)) begin
+          win_nxt.next_field    = FIELD_PAYLOAD;
+          win_nxt.next_data_len = payload_data_r;
+          win_nxt.next_emit     = mode_ok_r;
+        end
+      end
+      FIELD_PAYLOAD: begin
+        win_nxt.next_data_len = payload_data_r;
+      end
+      default: begin
+        win_nxt.next_emit = 1'b0;
+      end
+    endcase
+    if (stop_req && (stop_target == tag_nxt + 1'b1)) begin
+      win_nxt.next_emit = 1'b0;
+    end
+    if (!win_nxt.next_emit) begin
+      win_nxt.next_field = FIELD_NONE;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // NCO registers
+  // ---------------------------------------------------------------------------
+  nco_win_t load_win;
+  logic [NCO_W-1:0] load_rate;
+  logic [NCO_W-1:0] load_phase;
+
+  assign load_rate  = fire ? ft_rate_r : i_acq_rate;
+  assign load_phase = fire ? ft_phase_r : i_acq_phase;
+
+  always_comb begin
+    load_win               = '0;
+    load_win.active        = 1'b1;
+    load_win.flush         = 1'b1;
+    load_win.pos           = (load_phase > PHASE_MAX) ? PHASE_MAX : load_phase;
+    load_win.sym_len       = FRAME_LEN;
+    load_win.data_len      = FRAME_DATA;
+    load_win.emit          = 1'b0;
+    load_win.field         = FIELD_NONE;
+    load_win.next_data_len = FRAME_DATA;
+    load_win.next_emit     = 1'b1;
+    load_win.next_field    = fire ? FIELD_HEADER : FIELD_SYNC;
+  end
+
+  assign loop_clear = fire || preset || i_burst_stop;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_srst) begin
+      win_r         <= '0;
+      win_r.flush   <= 1'b1;
+      sym_tag_r     <= LEADIN_TAG;
+      fcount_r      <= '0;
+      step_r        <= RATE_NOMINAL;
+      rate_r        <= RATE_NOMINAL;
+      from_acq_r    <= 1'b0;
+      frame_pend_r  <= 1'b0;
+      mode_ok_r     <= 1'b0;
+      done_r        <= '0;
+      frame_start_r <= 1'b0;
+      los_wait_r    <= 1'b0;
+    end else if (fire || preset) begin
+      win_r         <= load_win;
+      sym_tag_r     <= LEADIN_TAG;
+      fcount_r      <= '0;
+      step_r        <= load_rate;
+      rate_r        <= load_rate;
+      from_acq_r    <= preset;
+      frame_pend_r  <= 1'b0;
+      mode_ok_r     <= 1'b0;
+      done_r        <= '0;
+      frame_start_r <= fire;
+      los_wait_r    <= 1'b0;
+    end else if (i_burst_stop) begin
+      win_r         <= '0;
+      win_r.flush   <= 1'b1;
+      done_r        <= '0;
+      frame_start_r <= 1'b0;
+      los_wait_r    <= 1'b0;
+    end else if (win_r.active) begin
+      win_r         <= win_nxt;
+      sym_tag_r     <= tag_nxt;
+      fcount_r      <= fcount_nxt;
+      frame_pend_r  <= frame_pend_nxt;
+      done_r        <= done_nxt;
+      frame_start_r <= frame_acq;
+      if (corr_pop) begin
+        step_r <= corr_step_after;
+      end
+      if (ends_frame) begin
+        los_wait_r <= los_end;
+      end
+      if (mode_take) begin
+        mode_ok_r <= 1'b1;
+      end
+    end else begin
+      win_r.flush   <= 1'b0;
+      win_r.stop    <= 1'b0;
+      done_r        <= '0;
+      frame_start_r <= 1'b0;
+      if (i_frame_end) begin
+        los_wait_r <= 1'b0;
+      end
+    end
+  end
+
+  assign mode_take = i_mode_valid && win_r.active && !fire && !preset && !i_burst_stop
+                     && ((win_r.field == FIELD_HEADER) || (win_r.field == FIELD_PAD));
+
+  always_ff @(posedge i_clk) begin
+    if (mode_take) begin
+      payload_data_r <= SLOT_IDX_W'(FRAME_M << i_mode.m_code);
+    end
+  end
+
+  // Rate and codeword count belong to cpd_cwbuf
+  logic unused_mode;
+  assign unused_mode   = ^{i_mode.rate, i_mode.count_minus1};
+
+  assign o_nco         = win_r;
+  assign o_nco_done    = done_r;
+  assign o_frame_start = frame_start_r;
+  assign o_field       = win_r.field;
+  assign o_lock        = loop_lock && win_r.active;
+  assign o_los         = los_wait_r && i_frame_end;
+
+  // ---------------------------------------------------------------------------
+  // Slot loop
+  // ---------------------------------------------------------------------------
+  cpd_track_loop u_loop (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_clear          (i_srst || loop_clear),
+      .i_stats_en       (!win_r.flush),
+      .i_slot_valid     (i_slot_valid),
+      .i_slot_count     (i_slot_count),
+      .i_slot_tsum      (i_slot_tsum),
+      .i_slot_last      (i_slot_last),
+      .i_slot_field     (i_slot_field),
+      .i_rate           (rate_r),
+      .i_kp             (i_loop_kp),
+      .i_ki             (i_loop_ki),
+      .i_lock_thr       (i_lock_thr),
+      .i_los_syms       (i_los_syms),
+      .i_los_level      (i_los_level),
+      .i_nco_active     (win_r.active),
+      .i_nco_sym        (sym_tag_r),
+      .o_corr_valid     (corr_valid),
+      .o_corr_target    (corr_target),
+      .o_corr_step_apply(corr_step_apply),
+      .o_corr_step_after(corr_step_after),
+      .i_corr_pop       (corr_pop),
+      .o_stop_req       (stop_req),
+      .o_stop_target    (stop_target),
+      .o_lock           (loop_lock)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_rate_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+    fire |-> ((ft_rate_r >= RATE_NOMINAL - RATE_SPAN) && (ft_rate_r <= RATE_NOMINAL + RATE_SPAN)));
+
+  // The step keeps every window between 7 and 9 slots
+  a_done_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+    win_r.active |-> ((int'(done_nxt) >= 7) && (int'(done_nxt) <= WIN_SLOTS)));
+
+  a_symbol_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+    (win_r.active && wrap) |-> (pos_nxt[NCO_W-1:NCO_FRAC_W] < SLOT_IDX_W'(WIN_SLOTS)));
+
+  a_stale_correction :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+    (win_r.active && corr_valid) |-> ((corr_target - sym_tag_r) <= SYM_TAG_W'(LOOP_DELAY)));
+`endif
 
 endmodule

@@ -1,0 +1,311 @@
+// =============================================================================
+// cpd_track_loop.sv : early-late error, loop filter, lock, signal loss
+// =============================================================================
+
+module cpd_track_loop
+  import cpd_pkg::*;
+  import cpd_ingest_pkg::*;
+(
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  logic                                   i_clear,
+    input  logic                                   i_stats_en,
+    input  logic   [   WIN_SLOTS-1:0]              i_slot_valid,
+    input  logic   [   WIN_SLOTS-1:0][COUNT_W-1:0] i_slot_count,
+    input  logic   [   WIN_SLOTS-1:0][ TSUM_W-1:0] i_slot_tsum,
+    input  logic   [   WIN_SLOTS-1:0]              i_slot_last,
+    input  field_e [   WIN_SLOTS-1:0]              i_slot_field,
+    input  logic   [       NCO_W-1:0]              i_rate,
+    input  logic   [GAIN_SHIFT_W-1:0]              i_kp,
+    input  logic   [GAIN_SHIFT_W-1:0]              i_ki,
+    input  logic   [LOCK_LEVEL_W-1:0]              i_lock_thr,
+    input  logic   [  DARK_RUN_W-1:0]              i_los_syms,
+    input  logic   [DARK_LEVEL_W-1:0]              i_los_level,
+    input  logic                                   i_nco_active,
+    input  logic   [   SYM_TAG_W-1:0]              i_nco_sym,
+    output logic                                   o_corr_valid,
+    output logic   [   SYM_TAG_W-1:0]              o_corr_target,
+    output logic   [       NCO_W-1:0]              o_corr_step_apply,
+    output logic   [       NCO_W-1:0]              o_corr_step_after,
+    input  logic                                   i_corr_pop,
+    output logic                                   o_stop_req,
+    output logic   [   SYM_TAG_W-1:0]              o_stop_target,
+    output logic                                   o_lock
+);
+
+  localparam int TREE_N = 16;
+  localparam int ERR_SHIFT_W = TSUM_W + 18;
+  localparam int INT_STEP_W = TSUM_W + 8;
+  localparam int FIFO_DEPTH = 4;
+  localparam int FIFO_PTR_W = $clog2(FIFO_DEPTH) + 1;
+  localparam logic [LOCK_AVG_W-1:0] LOCK_AVG_INIT = '1;
+
+  typedef struct packed {
+    logic [COUNT_W-1:0] count;
+    logic [TSUM_W-1:0]  tsum;
+  } cand_t;
+
+  // Later candidate wins only on a strictly higher count
+  function automatic cand_t pick(input cand_t early, input cand_t late);
+    return (late.count > early.count) ? late : early;
+  endfunction
+
+  function automatic cand_t best_of(input cand_t [TREE_N-1:0] leaves);
+    cand_t level[TREE_N];
+    for (int i = 0; i < TREE_N; i++) begin
+      level[i] = leaves[i];
+    end
+    for (int width = TREE_N / 2; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) begin
+        level[i] = pick(level[2*i], level[2*i+1]);
+      end
+    end
+    return level[0];
+  endfunction
+
+  function automatic logic loop_field(input field_e field);
+    return (field == FIELD_SYNC) || (field == FIELD_HEADER) || (field == FIELD_PAYLOAD);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Candidates of the ending and the starting symbol
+  // ---------------------------------------------------------------------------
+  cand_t  [TREE_N-1:0] pre_leaves;
+  cand_t  [TREE_N-1:0] post_leaves;
+  logic                has_last;
+  field_e              end_field;
+
+  always_comb begin
+    logic seen;
+    seen      = 1'b0;
+    has_last  = 1'b0;
+    end_field = FIELD_NONE;
+    for (int k = 0; k < TREE_N; k++) begin
+      pre_leaves[k]  = '0;
+      post_leaves[k] = '0;
+    end
+    for (int k = 0; k < WIN_SLOTS; k++) begin
+      if (i_slot_valid[k] && !seen) begin
+        pre_leaves[k] = '{count: i_slot_count[k], tsum: i_slot_tsum[k]};
+      end
+      if (i_slot_valid[k] && seen) begin
+        post_leaves[k] = '{count: i_slot_count[k], tsum: i_slot_tsum[k]};
+      end
+      if (i_slot_valid[k] && i_slot_last[k] && !seen) begin
+        has_last  = 1'b1;
+        end_field = i_slot_field[k];
+      end
+      seen = seen | (i_slot_valid[k] && i_slot_last[k]);
+    end
+  end
+
+  cand_t  pre_best_r;
+  cand_t  post_best_r;
+  logic   has_last_r;
+  field_e end_field_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      pre_best_r  <= '0;
+      post_best_r <= '0;
+      has_last_r  <= 1'b0;
+      end_field_r <= FIELD_NONE;
+    end else if (i_stats_en) begin
+      pre_best_r  <= best_of(pre_leaves);
+      post_best_r <= best_of(post_leaves);
+      has_last_r  <= has_last;
+      end_field_r <= end_field;
+    end else begin
+      pre_best_r  <= '0;
+      post_best_r <= '0;
+      has_last_r  <= 1'b0;
+      end_field_r <= FIELD_NONE;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Symbol decision and signal loss
+  // ---------------------------------------------------------------------------
+  cand_t                  run_best_r;
+  cand_t                  sym_best;
+  logic  [ SYM_TAG_W-1:0] end_tag_r;
+  logic                   sym_loop;
+  logic                   dark;
+  logic  [DARK_RUN_W-1:0] dark_run_r;
+  logic  [DARK_RUN_W-1:0] dark_run_nxt;
+  logic                   stop_req_r;
+  logic  [ SYM_TAG_W-1:0] stop_target_r;
+  logic                   err_valid_r;
+  logic  [    TSUM_W-1:0] err_r;
+  logic  [ SYM_TAG_W-1:0] err_tag_r;
+
+  assign sym_best = pick(run_best_r, pre_best_r);
+  assign sym_loop = has_last_r && loop_field(end_field_r);
+  assign dark = sym_best.count < COUNT_W'(i_los_level);
+  assign dark_run_nxt = !dark ? '0 : (&dark_run_r) ? dark_run_r : dark_run_r + 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      run_best_r    <= '0;
+      end_tag_r     <= '0;
+      dark_run_r    <= '0;
+      stop_req_r    <= 1'b0;
+      stop_target_r <= '0;
+      err_valid_r   <= 1'b0;
+      err_r         <= '0;
+      err_tag_r     <= '0;
+    end else begin
+      run_best_r  <= has_last_r ? post_best_r : sym_best;
+      err_valid_r <= sym_loop;
+      if (has_last_r) begin
+        end_tag_r <= end_tag_r + 1'b1;
+      end
+      if (sym_loop) begin
+        err_r      <= sym_best.tsum;
+        err_tag_r  <= end_tag_r;
+        dark_run_r <= dark_run_nxt;
+        if ((i_los_syms != '0) && (dark_run_nxt >= i_los_syms) && !stop_req_r) begin
+          stop_req_r    <= 1'b1;
+          stop_target_r <= end_tag_r + SYM_TAG_W'(LOOP_DELAY);
+        end
+      end
+    end
+  end
+
+  assign o_stop_req    = stop_req_r;
+  assign o_stop_target = stop_target_r;
+
+  // ---------------------------------------------------------------------------
+  // Loop filter and lock average
+  // ---------------------------------------------------------------------------
+  logic signed [ERR_SHIFT_W-1:0] prop_full;
+  logic signed [     CORR_W-1:0] corr;
+  logic signed [ INT_STEP_W-1:0] int_step;
+  logic signed [ INT_STEP_W+1:0] integ_sum;
+  logic signed [     FREQ_W-1:0] integ_r;
+  logic signed [     FREQ_W-1:0] integ_nxt;
+  logic        [     TSUM_W-1:0] err_abs;
+  logic        [ LOCK_AVG_W-1:0] lock_avg_r;
+  logic signed [     CORR_W-1:0] corr_r;
+  logic                          push_r;
+  logic        [  SYM_TAG_W-1:0] push_tag_r;
+  logic                          lock_r;
+
+  always_comb begin
+    prop_full = (ERR_SHIFT_W'(signed'(err_r)) <<< 18) >>> i_kp;
+    if (prop_full > ERR_SHIFT_W'(CORR_LIMIT)) begin
+      corr = CORR_W'(CORR_LIMIT);
+    end else if (prop_full < -ERR_SHIFT_W'(CORR_LIMIT)) begin
+      corr = -CORR_W'(CORR_LIMIT);
+    end else begin
+      corr = CORR_W'(prop_full);
+    end
+
+    int_step  = (INT_STEP_W'(signed'(err_r)) <<< 8) >>> i_ki;
+    integ_sum = (INT_STEP_W + 2)'(integ_r) - (INT_STEP_W + 2)'(int_step);
+    if (integ_sum > (INT_STEP_W + 2)'(FREQ_LIMIT)) begin
+      integ_nxt = FREQ_W'(FREQ_LIMIT);
+    end else if (integ_sum < -(INT_STEP_W + 2)'(FREQ_LIMIT)) begin
+      integ_nxt = -FREQ_W'(FREQ_LIMIT);
+    end else begin
+      integ_nxt = FREQ_W'(integ_sum);
+    end
+
+    err_abs = err_r[TSUM_W-1] ? -err_r : err_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      integ_r    <= '0;
+      corr_r     <= '0;
+      push_r     <= 1'b0;
+      push_tag_r <= '0;
+      lock_avg_r <= LOCK_AVG_INIT;
+      lock_r     <= 1'b0;
+    end else begin
+      push_r <= err_valid_r;
+      if (err_valid_r) begin
+        integ_r    <= integ_nxt;
+        corr_r     <= corr;
+        push_tag_r <= err_tag_r + SYM_TAG_W'(LOOP_DELAY);
+        lock_avg_r <= lock_avg_r + LOCK_AVG_W'(err_abs) - (lock_avg_r >> 4);
+      end
+      lock_r <= (LOCK_LEVEL_W'(lock_avg_r) <= i_lock_thr);
+    end
+  end
+
+  assign o_lock = lock_r;
+
+  // ---------------------------------------------------------------------------
+  // Pending corrections
+  // ---------------------------------------------------------------------------
+  logic [     NCO_W-1:0] fifo_apply_r [FIFO_DEPTH];
+  logic [     NCO_W-1:0] fifo_after_r [FIFO_DEPTH];
+  logic [ SYM_TAG_W-1:0] fifo_target_r[FIFO_DEPTH];
+  logic [FIFO_PTR_W-1:0] fifo_wr_r;
+  logic [FIFO_PTR_W-1:0] fifo_rd_r;
+  logic [     NCO_W-1:0] step_after;
+  logic [     NCO_W-1:0] step_apply;
+
+  assign step_after = i_rate + NCO_W'(integ_r);
+  assign step_apply = step_after - NCO_W'(corr_r);
+
+  always_ff @(posedge i_clk) begin
+    if (push_r) begin
+      fifo_apply_r[fifo_wr_r[FIFO_PTR_W-2:0]]  <= step_apply;
+      fifo_after_r[fifo_wr_r[FIFO_PTR_W-2:0]]  <= step_after;
+      fifo_target_r[fifo_wr_r[FIFO_PTR_W-2:0]] <= push_tag_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      fifo_wr_r <= '0;
+      fifo_rd_r <= '0;
+    end else begin
+      if (push_r) begin
+        fifo_wr_r <= fifo_wr_r + 1'b1;
+      end
+      if (i_corr_pop) begin
+        fifo_rd_r <= fifo_rd_r + 1'b1;
+      end
+    end
+  end
+
+  assign o_corr_valid      = fifo_wr_r != fifo_rd_r;
+  assign o_corr_target     = fifo_target_r[fifo_rd_r[FIFO_PTR_W-2:0]];
+  assign o_corr_step_apply = fifo_apply_r[fifo_rd_r[FIFO_PTR_W-2:0]];
+  assign o_corr_step_after = fifo_after_r[fifo_rd_r[FIFO_PTR_W-2:0]];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic [FIFO_PTR_W-1:0] fifo_fill;
+  assign fifo_fill = fifo_wr_r - fifo_rd_r;
+
+  a_fifo_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    push_r |-> (int'(fifo_fill) < FIFO_DEPTH) || i_corr_pop);
+
+  a_fifo_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_corr_pop |-> o_corr_valid);
+
+  // A correction reaches the queue before the NCO enters its target symbol
+  a_corr_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    (push_r && i_nco_active) |-> ((push_tag_r - i_nco_sym) != '0) && ((push_tag_r - i_nco_sym) <= SYM_TAG_W'(LOOP_DELAY)));
+
+  // A stop is known before the window that holds its symbol start is planned
+  a_stop_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    (sym_loop && !stop_req_r && (i_los_syms != '0) && (dark_run_nxt >= i_los_syms) && i_nco_active)
+      |-> ((end_tag_r + SYM_TAG_W'(LOOP_DELAY) - i_nco_sym) >= SYM_TAG_W'(2)));
+
+  a_one_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) $onehot0(
+      i_slot_valid & i_slot_last
+  ));
+`endif
+
+endmodule
