@@ -15,7 +15,7 @@ TOP_MODEL    := PYTHONPATH=dv/model $(PYTHON) -m cpd_model.top
 # -----------------------------------------------------------------------------
 # Each name has a case file $(TOP_CASES)/<name>.json, which also names the
 # shipped build the scenario runs on.
-TOP_SCENARIOS := m16-forced header-mode ppm-slip lanes-full zero-data \
+TOP_SCENARIOS := m16-forced header-mode ppm-slip-plus ppm-slip-minus lanes-full zero-data \
                  modes-m16 modes-m32 modes-m64 modes-m128 \
                  mode-change-128-16 mode-change-16-128 mode-change-64-16 mode-change-16-64 \
                  m16-between-m128 buffers-full \

@@ -214,6 +214,7 @@ module cpd_tb_top
         1: if (u_sb.beats_seen >= target) break;
         2: if (u_sb.records_seen >= target) break;
         3: if (u_sb.all_received()) break;
+        4: if (u_fe.drained()) break;
         default: break;
       endcase
       if (cycle - start > limit) begin
@@ -297,6 +298,9 @@ module cpd_tb_top
       end else if (op == "wait_done") begin
         fields = $fscanf(fd, "%d\n", limit);
         wait_until("end of the expected stream", limit, 3, 0);
+      end else if (op == "wait_events") begin
+        fields = $fscanf(fd, "%d\n", limit);
+        wait_until("end of the event file", limit, 4, 0);
       end else if (op == "busy_mark") begin
         fields = $fscanf(fd, "%h\n", addr);
         u_axil.read(addr[AXIL_ADDR_W-1:0], busy_mark_value);

@@ -146,7 +146,7 @@ class FrameRunner:
         end = np.searchsorted(self.cycles, last, side="left")
         return begin, end
 
-    def run(self, start, rate, phase, end_cycle, ignore=None):
+    def run(self, start, rate, phase, end_cycle, end_reason=STOP_START, ignore=None):
         """Run a frame that starts in window start and is cut at end_cycle."""
         cfg = self.settings
         frame = Frame(start=start)
@@ -250,7 +250,7 @@ class FrameRunner:
                 frame.stop, frame.stop_cycle = STOP_NORMAL, cycle
                 return frame
 
-        frame.stop, frame.stop_cycle = STOP_START, end_cycle
+        frame.stop, frame.stop_cycle = end_reason, end_cycle
         return frame
 
     def _next_symbol(self, index, frame, payload_length):

@@ -60,6 +60,7 @@ BUILDS = {"default": (1, 128), "max_m_64": (1, 64), "no_acq": (0, 128)}
 HEADER_SLOT    = (code.PREAMBLE_SYMS + code.SYNC_SYMS) * code.FRAME_SLOTS
 ESTIMATE_DELAY = 11
 SRST_CYCLES    = 16
+FRAME_CYCLES   = (rx.HEADER_SYMS + rx.PAD_SYMS) * rx.FRAME_SLOTS // 8 + 3
 
 
 # -----------------------------------------------------------------------------
@@ -103,6 +104,7 @@ class Scenario:
         self.bad_window_fraction = case.get("bad_window_fraction", 0.0)
         self.dense = case.get("dense_cycles", [])
         self.log = []
+        self.discarded = {}
 
     def rng(self, *parts):
         return photon.named_rng("/".join([self.seed] + [str(p) for p in parts]))
@@ -204,6 +206,11 @@ class Scenario:
         stream = photon.generate([b for _, b, _ in sent], self.link, rng, first_tick,
                                  tail_slots=self.tail_slots)
         stream = photon.scatter_lanes(stream, self.rng("scatter", epoch))
+        starts = [self.forced_words(stream, first) for first in stream.burst_first]
+        for item in self.dense:
+            if item.get("epoch", 0) == epoch and "from_cw" in item:
+                item["from"] = self.cw_end_cycle(specs, starts, item["from_cw"])
+                item["to"] = item["from"] + item["length"]
         stream = self.add_dense(stream, epoch)
         bad = None
         if self.bad_window_fraction > 0:
@@ -215,30 +222,57 @@ class Scenario:
         self.log.append(f"epoch {epoch}: {stream.cycles.size} events, {stream.lost} lost at the"
                         f" front end, {stream.total_cycles} cycles")
 
-        # forced starts
-        starts = [self.forced_words(stream, first) for first in stream.burst_first]
-        commands = self.epoch_commands(epoch, specs, starts, stream)
+        # action times given relative to the end of a codeword
+        for action in self.actions:
+            if action.get("epoch", 0) == epoch and "after_cw" in action:
+                action["cycle"] = self.cw_end_cycle(specs, starts, action["after_cw"])
 
-        # receive model
-        soft_resets = [a for a in self.actions if a.get("op") == "soft_reset"
-                       and a.get("epoch", 0) == epoch]
+        # output holds, given in cycles or relative to a burst start
+        self.epoch_holds = []
+        for hold in self.holds:
+            if hold.get("epoch", 0) != epoch:
+                continue
+            low = hold.get("from", 0)
+            high = hold["to"] if "to" in hold else starts[hold["to_burst"]][0] + hold["offset"]
+            self.epoch_holds.append((low, high))
+
+        # receive model, with the frames cut by the next start or a soft reset
+        reset = self.soft_reset(epoch)
         controller = Controller(self, specs)
         runner = rx.FrameRunner(events, self.loop, controller)
         frames = []
         for index, (start, rate, phase) in enumerate(starts):
             limit = starts[index + 1][0] if index + 1 < len(starts) else stream.total_cycles
-            for action in soft_resets:
-                if start < action["cycle"] < limit:
-                    limit = action["cycle"]
+            reason = rx.STOP_START if index + 1 < len(starts) else rx.STOP_DATA_END
+            if reset is not None and start < reset["cycle"] < limit:
+                limit, reason = reset["cycle"], rx.STOP_SRST
             controller.begin(index)
-            frame = runner.run(start, rate, phase, limit)
+            frame = runner.run(start, rate, phase, limit, reason)
             frames.append(frame)
             self.log.append(f"burst {index}: stop {frame.stop} at cycle {frame.stop_cycle},"
                             f" {len(frame.symbols)} symbols")
 
         # codewords, estimates and the flow
-        expected, truth = self.assemble(epoch, specs, sent, stream, frames, controller)
+        expected, truth, stats = self.assemble(epoch, specs, sent, stream, frames, controller)
+        stats["events"] = int(stream.cycles.size)
+        stats["win_errors"] = int(bad.sum()) if bad is not None else 0
+        stats["bursts"] = len(controller.burst_nums)
+        commands = self.epoch_commands(epoch, specs, starts, stats)
         return stream, frames, expected, commands, truth
+
+    @staticmethod
+    def cw_end_cycle(specs, starts, where):
+        """Approximate cycle of a codeword's last slot, plus an offset."""
+        burst, index, offset = where
+        spec = specs[burst]
+        per = code.symbols_per_cw(spec.m_code) * code.m_of(spec.m_code) * 5 // 32
+        return starts[burst][0] + FRAME_CYCLES + (index + 1) * per + offset
+
+    def soft_reset(self, epoch):
+        for action in self.actions:
+            if action.get("op") == "soft_reset" and action.get("epoch", 0) == epoch:
+                return action
+        return None
 
     def add_dense(self, stream, epoch):
         """Add one event in every cycle of the given ranges."""
@@ -273,7 +307,7 @@ class Scenario:
             value |= CTRL_ES_EN
         return value
 
-    def epoch_commands(self, epoch, specs, starts, stream):
+    def epoch_commands(self, epoch, specs, starts, stats):
         cmds = []
         if epoch > 0:
             cmds += ["# hard reset", f"rst {self.case.get('reset_cycles', 8)}"]
@@ -283,13 +317,22 @@ class Scenario:
         cmds += [f"wr {REG_LOOP_GAIN:03x} {loop.kp | (loop.ki << 8):08x} 0",
                  f"wr {REG_LOCK_THR:03x} {loop.lock_thr:08x} 0",
                  f"wr {REG_LOS:03x} {loop.los_syms | (loop.los_level << 8):08x} 0"]
-        actions = sorted([a for a in self.actions if a.get("epoch", 0) == epoch
-                          and "cycle" in a], key=lambda a: a["cycle"])
+        actions = [a for a in self.actions if a.get("epoch", 0) == epoch and "cycle" in a]
+        for low, high in self.epoch_holds:
+            actions += [{"op": "hold", "cycle": low, "value": 1},
+                        {"op": "hold", "cycle": high, "value": 0}]
+        if self.ready != 1000:
+            cmds.append(f"ready {self.ready}")
+        actions.sort(key=lambda a: a["cycle"])
         fm_first = self.forced_mode_of(specs[0])
         cmds.append(f"wr {REG_CTRL:03x} {self.ctrl_value(fm_first is not None):08x} 0")
         previous = None
         for index, (spec, (start, rate, phase)) in enumerate(zip(specs, starts)):
             when = 60 if previous is None else previous + 400
+            reset = self.soft_reset(epoch)
+            if reset is not None and start > reset["cycle"] and previous is not None \
+                    and previous < reset["cycle"]:
+                when = reset["cycle"] + 200
             assert when + 40 < start, "no time to arm burst %d" % index
             while actions and actions[0]["cycle"] <= when:
                 cmds += self.action_commands(actions.pop(0), spec)
@@ -311,14 +354,20 @@ class Scenario:
                 cmds += self.action_commands(action, specs[-1])
         if not any(a.get("op") == "hard_reset" and a.get("epoch", 0) == epoch
                    for a in self.actions):
-            cmds += ["# drain", f"wait_done {self.case.get('drain_cycles', 400000)}", "wait 2000",
-                     f"show BURSTS {counter('BURSTS'):03x}",
-                     f"show CW_ACCEPTED {counter('CW_ACCEPTED'):03x}",
-                     f"show CW_DROPPED {counter('CW_DROPPED'):03x}",
-                     f"show EVENTS {counter('EVENTS'):03x}",
-                     f"show WIN_ERRORS {counter('WIN_ERRORS'):03x}",
-                     f"show DEC_BUSY {counter('DEC_BUSY'):03x}",
-                     f"show CW_DISCARDED {counter('CW_DISCARDED'):03x}"]
+            cmds += ["# drain", f"wait_events {self.case.get('drain_cycles', 400000)}",
+                     f"wait_done {self.case.get('drain_cycles', 400000)}", "wait 2000"]
+            checked = {"BURSTS": stats["bursts"], "CW_ACCEPTED": stats["accepted"],
+                       "CW_DROPPED": stats["dropped"], "TRUNCATED": stats["truncated"],
+                       "HDR_FAILED": stats["hdr_failed"]}
+            if self.soft_reset(epoch) is None and epoch == 0:
+                checked["EVENTS"] = stats["events"]
+                checked["WIN_ERRORS"] = stats["win_errors"]
+            if epoch in self.discarded:
+                checked["CW_DISCARDED"] = self.discarded[epoch]
+            for name, value in checked.items():
+                cmds.append(f"rd {counter(name):03x} {value:08x} ffffffff 0")
+            for name in ("CW_DECODED", "CRC_PASSED", "DEC_BUSY", "CW_DISCARDED", "EVENTS"):
+                cmds.append(f"show {name} {counter(name):03x}")
         return cmds
 
     def action_commands(self, action, spec):
@@ -326,7 +375,8 @@ class Scenario:
         if op == "ready":
             return [f"at {action['cycle']}", f"ready {action['permille']}"]
         if op == "hold":
-            return [f"at {action['cycle']}", f"hold {action['value']}"]
+            when = [f"at {action['cycle']}"] if action["cycle"] > 60 else []
+            return when + [f"hold {action['value']}"]
         if op == "soft_reset":
             # hold the output after the given beat count, then reset
             cmds = ["# soft reset"]
@@ -418,9 +468,37 @@ class Scenario:
                 return code.data_words(codewords[key[1]].rate_code) + 1
             return 1
 
-        holds = [(h["from"], h["to"]) for h in self.holds if h.get("epoch", 0) == epoch]
-        flow = buffers.simulate(codewords, events, self.max_m, self.ready / 1000.0, holds,
-                                beats_of)
+        holds = self.epoch_holds
+        reset = self.soft_reset(epoch)
+        if reset is None:
+            flow = buffers.simulate(codewords, events, self.max_m, self.ready / 1000.0, holds,
+                                    beats_of)
+            order = flow.order
+        else:
+            # Before the soft reset only the record in flight survives. The
+            # partial codeword it cuts is discarded with no record.
+            cut = reset["cycle"]
+            early = [cw for cw in codewords if cw.end < cut and cw.complete]
+            late = [cw for cw in codewords if cw.start > cut]
+            for cw in codewords:
+                if cw not in early and cw not in late:
+                    cw.complete = False
+            flow = buffers.simulate(codewords, [e for e in events if e[0] < cut or
+                                                e[0] > cut + SRST_CYCLES],
+                                    self.max_m, self.ready / 1000.0, holds, beats_of)
+            before = [k for k in flow.order if self.key_cycle(k, codewords, events) < cut]
+            after = [k for k in flow.order if self.key_cycle(k, codewords, events) > cut]
+            beats = 0
+            order = []
+            for key in before:
+                order.append(key)
+                beats += beats_of(key)
+                if "after_beats" in reset and beats >= reset["after_beats"]:
+                    break
+            discarded = sum(1 for k in before if k[0] == "cw" and k not in order)
+            self.discarded[epoch] = discarded
+            self.log.append(f"epoch {epoch}: soft reset discards {discarded} accepted codewords")
+            order += after
         self.log.append(f"epoch {epoch}: drop margin {flow.margin} cycles,"
                         f" {len(flow.dropped)} codewords dropped")
 
@@ -440,11 +518,7 @@ class Scenario:
         # records in queue order
         expected = []
         dropped_bursts = set()
-        soft_reset_cycle = None
-        for action in self.actions:
-            if action.get("op") == "soft_reset" and action.get("epoch", 0) == epoch:
-                soft_reset_cycle = action["cycle"]
-        for key in flow.order:
+        for key in order:
             if key[0] == "cw":
                 cw = codewords[key[1]]
                 record = records.codeword_record(
@@ -467,13 +541,10 @@ class Scenario:
                 expected.append((0, controller.event_records[key]))
 
         out = [record for _, record in expected]
-        if soft_reset_cycle is not None:
-            out = self.apply_soft_reset(out, soft_reset_cycle)
         for record in out:
             if record.rec_type == records.REC_CODEWORD:
-                errors = int(np.count_nonzero(
-                    np.asarray(decoder.pack_words(record.sent, len(record.data))) !=
-                    np.asarray(record.data, dtype=object)))
+                sent_words = decoder.pack_words(record.sent, len(record.data))
+                errors = sum(1 for x, y in zip(sent_words, record.data) if x != y)
                 self.log.append(
                     f"record burst {record.burst_num} cw {record.cw_num}: crc {int(record.crc_ok)}"
                     f" iterations {record.iterations} ns {record.ns / 256:.2f}"
@@ -484,21 +555,27 @@ class Scenario:
         truth = {"slot_phase": photon.slot_phase(stream, np.arange(0, stream.total_cycles, 64)),
                  "burst_first": np.array(stream.burst_first),
                  "last_slot_cycle": np.array([getattr(cw, "truth_last", -1) for cw in codewords])}
-        return out, truth
+        stats = {
+            "accepted": sum(1 for cw in codewords if cw.accepted),
+            "dropped": sum(frames[b].mode[2] - n for (kind, b, n) in
+                           [k for k in order if k[0] == "drop"]),
+            "truncated": sum(1 for r in out if r.rec_type == records.REC_TRUNCATED),
+            "hdr_failed": sum(1 for r in out if r.rec_type == records.REC_HDR_ERROR),
+        }
+        return out, truth, stats
 
-    def apply_soft_reset(self, out, cycle):
-        """Keep the record in flight at the soft reset, drop the rest of the queue."""
-        action = [a for a in self.actions if a.get("op") == "soft_reset"][0]
-        beats = 0
-        kept = []
-        for record in out:
-            kept.append(record)
-            beats += len(record.beats())
-            if beats >= action.get("after_beats", 0):
-                break
-        # records of bursts that start after the soft reset are kept
-        later = [r for r in out if getattr(r, "after_reset", False)]
-        return kept + later
+    @staticmethod
+    def key_cycle(key, codewords, events):
+        if key[0] == "cw":
+            return codewords[key[1]].end
+        if key[0] == "drop":
+            for cw in codewords:
+                if cw.burst == key[1] and cw.number == key[2]:
+                    return cw.start
+        for cycle, event in events:
+            if event == key:
+                return cycle
+        return 0
 
     @staticmethod
     def sent_user(sent, cw):
