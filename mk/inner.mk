@@ -1,0 +1,44 @@
+# =============================================================================
+# inner.mk : inner decoder unit tests
+# =============================================================================
+
+INNER_BUILD  := $(BUILD_DIR)/inner
+INNER_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1 -j 0
+INNER_RTL    := rtl/pkg/cpd_pkg.sv rtl/common/cpd_maxstar.sv rtl/common/cpd_ram_1r1w.sv \
+                $(shell cat rtl/inner/inner.f)
+INNER_DUMP   := PYTHONPATH=dv/model $(PYTHON) dv/model/dump_dec_case.py case \
+                --out $(INNER_BUILD)/cases --nb 0.05 --iterations 3
+
+# Name, M, rate and ns of each case: every M near the threshold and well above
+INNER_CASES  := m16_easy:16:2/3:2.4 m16_hard:16:2/3:1.2 \
+                m32_easy:32:1/2:2.2 m32_hard:32:1/3:1.0 \
+                m64_easy:64:1/2:2.0 m64_hard:64:2/3:1.8 \
+                m128_easy:128:1/3:1.5 m128_hard:128:1/2:1.1
+
+TESTS += test-inner
+
+.PHONY: test-inner inner-cases
+
+# -----------------------------------------------------------------------------
+# Inner phases, bit exact against the decoder model
+# -----------------------------------------------------------------------------
+inner-cases:
+	@mkdir -p $(INNER_BUILD)/cases
+	@for c in $(INNER_CASES); do \
+	  IFS=: read name m rate ns <<< "$$c"; \
+	  $(INNER_DUMP) --name $$name --m $$m --rate $$rate --ns $$ns || exit 1; \
+	done
+
+$(INNER_BUILD)/tb/cpd_inner_tb: $(INNER_RTL) dv/unit/inner/cpd_inner_tb.sv
+	@mkdir -p $(INNER_BUILD)/tb
+	$(VERILATOR) $(INNER_VFLAGS) --top-module cpd_inner_tb --Mdir $(INNER_BUILD)/tb \
+	  $(INNER_RTL) dv/unit/inner/cpd_inner_tb.sv -o cpd_inner_tb
+
+test-inner: inner-cases $(INNER_BUILD)/tb/cpd_inner_tb
+	@fail=0; for c in $(INNER_CASES); do \
+	  name=$${c%%:*}; \
+	  $(INNER_BUILD)/tb/cpd_inner_tb +case=$(INNER_BUILD)/cases/$$name +verilator+rand+reset+2 \
+	    > $(INNER_BUILD)/$$name.log 2>&1; \
+	  grep -E "^(INFO|PASS|FAIL|ERROR)" $(INNER_BUILD)/$$name.log | grep -v "image matches"; \
+	  grep -q "^PASS" $(INNER_BUILD)/$$name.log || fail=1; \
+	done; exit $$fail
