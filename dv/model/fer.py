@@ -1,0 +1,230 @@
+#!/usr/bin/env python3
+# ==============================================================================
+# fer.py : frame error rate of the bit-true and float decoders
+# ==============================================================================
+
+import os
+
+# One thread a worker, because the workers already fill the cores
+for _name in ("OMP_NUM_THREADS", "OPENBLAS_NUM_THREADS", "MKL_NUM_THREADS"):
+    os.environ.setdefault(_name, "1")
+
+import argparse
+import math
+import multiprocessing
+import sys
+import time
+import zlib
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from cpd_model import channel, code, decoder, floatref  # noqa: E402
+
+# ------------------------------------------------------------------------------
+# Operating points
+# ------------------------------------------------------------------------------
+NB          = 0.05
+TARGET      = 1e-2
+GAP_LIMIT   = 0.3
+COARSE_STEP = 0.25
+FINE_STEP   = 0.1
+FINE_POINTS = 5
+
+# (name, M code, rate code, first and last coarse point in dB)
+CONFIGS = (
+    ("M=16 rate 2/3", 0, 2, 3.0, 6.5),
+    ("M=64 rate 1/2", 2, 1, 0.5, 4.0),
+)
+MODELS = ("float", "bit-true")
+
+
+# ------------------------------------------------------------------------------
+# One batch
+# ------------------------------------------------------------------------------
+def batch_counts(m_code, rate_code, ns_db, index, size):
+    """User bits and unsaturated slot counts of one seeded batch.
+
+    The seed depends only on the mode, the point and the batch index, so the
+    two decoders see the same codewords and photons.
+    """
+    key = f"{m_code}/{rate_code}/{ns_db:.3f}/{index}".encode()
+    rng = np.random.default_rng(zlib.crc32(key))
+    ns = 10.0 ** (ns_db / 10.0)
+    user = code.random_user_bits(rng, rate_code, size)
+    values = np.stack([code.encode_codeword(row, m_code, rate_code) for row in user])
+    slots = code.m_of(m_code)
+    mean = np.full(values.shape + (slots,), NB)
+    np.put_along_axis(mean, values[..., None], NB + ns, axis=-1)
+    return user, values, rng.poisson(mean), ns
+
+
+def run_batch(job):
+    model, m_code, rate_code, ns_db, index, size = job
+    user, _, counts, ns = batch_counts(m_code, rate_code, ns_db, index, size)
+    if model == "float":
+        data, _ = floatref.decode(counts, ns, NB, m_code, rate_code)
+    else:
+        saturated = np.minimum(counts, channel.COUNT_MAX)
+        result = decoder.decode(saturated, channel.ideal_metric(ns, NB), m_code, rate_code,
+                                iterations=decoder.MAX_ITER, early_stop=False,
+                                batch_size=size)
+        data = result["data"]
+    errors = int((data != user).any(axis=1).sum())
+    return job, errors
+
+
+def check_channel():
+    """The counts given to the bit-true model match the model's own helper."""
+    for m_code, rate_code in ((0, 2), (2, 1)):
+        key = f"{m_code}/{rate_code}/3.000/0".encode()
+        rng = np.random.default_rng(zlib.crc32(key))
+        ns = 10.0 ** 0.3
+        user = code.random_user_bits(rng, rate_code, 2)
+        values = np.stack([code.encode_codeword(row, m_code, rate_code) for row in user])
+        helper = channel.slot_counts(values, m_code, ns, NB, rng)
+        _, _, counts, _ = batch_counts(m_code, rate_code, 3.0, 0, 2)
+        if not np.array_equal(np.minimum(counts, channel.COUNT_MAX), helper):
+            sys.exit("fer: counts differ from the model's channel helper")
+
+
+# ------------------------------------------------------------------------------
+# Points and threshold
+# ------------------------------------------------------------------------------
+def run_points(pool, points, codewords, batch_sizes, log):
+    """Frame errors at every (model, config, dB) point."""
+    jobs = []
+    for model, config, ns_db in points:
+        size = min(batch_sizes[config[1]], codewords)
+        for index in range(math.ceil(codewords / size)):
+            jobs.append((model, config[1], config[2], round(ns_db, 3), index, size))
+    totals = {}
+    done = 0
+    for job, errors in pool.imap_unordered(run_batch, jobs):
+        key = job[:4]
+        frames, errs = totals.get(key, (0, 0))
+        totals[key] = (frames + job[5], errs + errors)
+        done += 1
+        if done % 20 == 0 or done == len(jobs):
+            log(f"  {done}/{len(jobs)} batches")
+    return totals
+
+
+def threshold(rows):
+    """dB at FER 1e-2 from a least-squares line of log10(FER) over dB.
+
+    Only points with at least one error and an FER below 0.5 enter the fit,
+    each weighted by its error count.
+    """
+    usable = [(db, errs / frames, errs) for db, frames, errs in rows
+              if errs > 0 and errs / frames < 0.5]
+    if len(usable) < 2:
+        return None
+    db = np.array([u[0] for u in usable])
+    logf = np.log10([u[1] for u in usable])
+    weight = np.array([u[2] for u in usable], dtype=float)
+    slope, offset = np.polyfit(db, logf, 1, w=np.sqrt(weight))
+    if slope >= 0:
+        return None
+    return (math.log10(TARGET) - offset) / slope
+
+
+# ------------------------------------------------------------------------------
+# Main
+# ------------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser(description="FER of the bit-true and float decoders.")
+    parser.add_argument("--out", default="build/fer")
+    parser.add_argument("--procs", type=int, default=max(1, min(6, os.cpu_count() - 2)))
+    parser.add_argument("--coarse", type=int, default=32, help="codewords per coarse point")
+    parser.add_argument("--fine", type=int, default=1200, help="codewords per fine point")
+    parser.add_argument("--mode", action="append", help="run only this mode, e.g. 'M=64 rate 1/2'")
+    args = parser.parse_args()
+    configs = [c for c in CONFIGS if not args.mode or c[0] in args.mode]
+
+    os.makedirs(args.out, exist_ok=True)
+    log_file = open(os.path.join(args.out, "fer.log"), "a", encoding="utf-8")
+
+    def log(text):
+        line = f"{time.strftime('%H:%M:%S')} {text}"
+        print(line, flush=True)
+        log_file.write(line + "\n")
+        log_file.flush()
+
+    check_channel()
+    batch_sizes = {0: 32, 2: 16}
+    pool = multiprocessing.Pool(args.procs)
+    started = time.time()
+
+    # Coarse grid
+    coarse = []
+    for config in configs:
+        for model in MODELS:
+            steps = int(round((config[4] - config[3]) / COARSE_STEP))
+            coarse += [(model, config, config[3] + n * COARSE_STEP) for n in range(steps + 1)]
+    log(f"coarse grid, {len(coarse)} points of {args.coarse} codewords")
+    coarse_totals = run_points(pool, coarse, args.coarse, batch_sizes, log)
+
+    # Fine grid below the first error-free coarse point
+    fine = []
+    for config in configs:
+        for model in MODELS:
+            rows = sorted((key[3], *value) for key, value in coarse_totals.items()
+                          if key[0] == model and key[1:3] == config[1:3])
+            clean = [db for db, _, errs in rows if errs == 0]
+            for db, frames, errs in rows:
+                log(f"coarse {config[0]:<14} {model:<8} {db:5.2f} dB {errs:3d}/{frames}")
+            if not clean:
+                log(f"{config[0]} {model}: FER never below 1/{args.coarse} up to {config[4]} dB")
+                continue
+            centre = clean[0] - FINE_STEP
+            half = FINE_POINTS // 2
+            fine += [(model, config, centre + (n - half) * FINE_STEP) for n in range(FINE_POINTS)]
+    log(f"fine grid, {len(fine)} points of {args.fine} codewords")
+    fine_totals = run_points(pool, fine, args.fine, batch_sizes, log)
+    pool.close()
+    pool.join()
+
+    # Table
+    lines = [f"FER at nb = {NB}, 8 iterations, no early stopping, threshold at FER {TARGET}",
+             f"{args.fine} codewords per fine point, {args.coarse} per coarse point",
+             "",
+             f"{'Mode':<15} {'Model':<9} {'dB':>6}  {'Frames':>6}  {'Errors':>6}  {'FER':>8}"]
+    result = {}
+    for config in configs:
+        for model in MODELS:
+            rows = sorted((key[3], *value) for key, value in fine_totals.items()
+                          if key[0] == model and key[1:3] == config[1:3])
+            for db, frames, errs in rows:
+                lines.append(f"{config[0]:<15} {model:<9} {db:6.2f}  {frames:6d}  {errs:6d}  "
+                             f"{errs / frames:8.4f}")
+            result[(config[0], model)] = threshold(rows)
+    lines += ["", f"{'Mode':<15} {'Float dB':>9} {'Bit-true dB':>12} {'Gap dB':>7}  Verdict"]
+    failed = False
+    for config in configs:
+        ref = result[(config[0], "float")]
+        dut = result[(config[0], "bit-true")]
+        if ref is None or dut is None:
+            lines.append(f"{config[0]:<15} {fmt(ref):>9} {fmt(dut):>12} {'-':>7}  no threshold")
+            failed = True
+            continue
+        gap = dut - ref
+        verdict = "pass" if gap <= GAP_LIMIT else "fail"
+        failed |= verdict == "fail"
+        lines.append(f"{config[0]:<15} {ref:9.3f} {dut:12.3f} {gap:7.3f}  {verdict}")
+    lines.append(f"run time {time.time() - started:.0f} s on {args.procs} processes")
+
+    table = "\n".join(lines) + "\n"
+    with open(os.path.join(args.out, "fer_table.txt"), "w", encoding="utf-8") as handle:
+        handle.write(table)
+    print(table)
+    return 1 if failed else 0
+
+
+def fmt(value):
+    return "-" if value is None else f"{value:.3f}"
+
+
+if __name__ == "__main__":
+    sys.exit(main())
