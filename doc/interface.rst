@@ -152,9 +152,11 @@ soft reset.
 * Every queued record is discarded, and the codeword records among them
   are counted in CNT_CW_DISCARDED. A codeword accepted during the 16 cycles
   is discarded and counted the same way.
-* The record on the output whose status beat has left, or is on the port,
-  is finished intact, and its decision buffer is kept until its last beat.
-  The output is otherwise idle until the soft reset ends.
+* A record whose status beat has left the port before the soft reset
+  starts is finished intact, and its decision buffer is kept until its last
+  beat. The output stage may also have started the next record, and that
+  one is then finished intact as well. Any other record is discarded whole,
+  never in part. The output is otherwise idle until the soft reset ends.
 * Registers, counters, error flags and the time base keep their values,
   and the AXI4-Lite slave keeps working.
 
@@ -420,8 +422,9 @@ Record queue
 The record queue holds 16 records. A codeword record is queued as a
 placeholder when its codeword is accepted, and its status and data are
 filled from the decoder result when it reaches the head. An event record is
-queued only while fewer than 8 records are queued, which leaves room for
-every codeword the buffers can hold. A refused event record increments
+queued only while fewer than 8 event records are queued, which leaves 8
+entries for codewords, more than the half-buffers and decision buffers can
+hold. A refused event record increments
 CNT_REC_OVERFLOW, sets ERROR.REC_OVERFLOW and sets the overflow bit of the
 next record queued. When a codeword is accepted in the cycle of an event,
 the codeword record is queued first.

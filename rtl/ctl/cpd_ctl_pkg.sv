@@ -61,8 +61,10 @@ package cpd_ctl_pkg;
   localparam int STAT_QUEUE_LSB = 16;
 
   // FM_MODE fields
-  localparam int FM_MODE_W = 2 + 2 + CW_COUNT_W;
-  localparam logic [FM_MODE_W-1:0] FM_MODE_RESET = {7'd0, RATE_2_3, M_16};
+  localparam int FM_M_LSB = 0;
+  localparam int FM_RATE_LSB = 2;
+  localparam int FM_COUNT_LSB = 4;
+  localparam mode_t FM_MODE_RESET = '{m_code: M_16, rate: RATE_2_3, count_minus1: '0};
 
   // ---------------------------------------------------------------------------
   // Tracking loop settings

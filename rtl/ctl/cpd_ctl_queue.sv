@@ -45,13 +45,14 @@ module cpd_ctl_queue
   // ---------------------------------------------------------------------------
   // Push and pop
   // ---------------------------------------------------------------------------
-  // Event records may fill only the lower half, which keeps room for every
-  // codeword the half-buffers and decision buffers can hold.
-  assign push_cw       = i_cw_accept && !i_srst;
-  assign push_event    = i_event_valid && !i_srst && (level_r < QUEUE_LEVEL_W'(EVENT_LIMIT));
+  // Event records may take only half of the entries, which keeps room for
+  // every codeword the half-buffers and decision buffers can hold.
+  assign push_cw = i_cw_accept && !i_srst;
+  assign push_event = i_event_valid && !i_srst
+                      && ((level_r - cw_level_r) < QUEUE_LEVEL_W'(EVENT_LIMIT));
   assign event_refused = i_event_valid && !i_srst && !push_event;
-  assign pop_cw        = i_pop && o_head.is_cw;
-  assign event_slot    = push_cw ? wr_ptr_r + 1'b1 : wr_ptr_r;
+  assign pop_cw = i_pop && o_head.is_cw;
+  assign event_slot = push_cw ? wr_ptr_r + 1'b1 : wr_ptr_r;
 
   always_comb begin
     cw_entry               = '0;

@@ -141,13 +141,19 @@ module cpd_ctl_regs
   logic                    wr_ctrl;
   logic                    wr_fm;
   mode_t                   fm_candidate;
+  logic  [AXIL_DATA_W-1:0] fm_read;
 
   assign ctrl_read = {20'd0, iter_max_r, 3'd0, es_en_r, fm_en_r, ft_en_r, i_srst, enable_r};
   assign loop_read = {20'd0, loop_ki_r, 4'd0, loop_kp_r};
 
   assign ctrl_merged = merge(ctrl_read, i_wr_data, i_wr_strb);
-  assign fm_merged = merge({21'd0, fm_mode_r}, i_wr_data, i_wr_strb);
-  assign fm_candidate = fm_merged[FM_MODE_W-1:0];
+  assign fm_merged = merge(fm_read, i_wr_data, i_wr_strb);
+  assign fm_read = {21'd0, fm_mode_r.count_minus1, fm_mode_r.rate, fm_mode_r.m_code};
+
+  // Header bit order, M in the low bits
+  assign fm_candidate.m_code = m_code_e'(fm_merged[FM_M_LSB+:2]);
+  assign fm_candidate.rate = rate_e'(fm_merged[FM_RATE_LSB+:2]);
+  assign fm_candidate.count_minus1 = fm_merged[FM_COUNT_LSB+:CW_COUNT_W];
   assign loop_merged = merge(loop_read, i_wr_data, i_wr_strb);
   assign lock_merged = merge({16'd0, lock_thr_r}, i_wr_data, i_wr_strb);
   assign los_read = {20'd0, los_level_r, los_syms_r};
@@ -200,7 +206,7 @@ module cpd_ctl_regs
       armed_start_r <= '0;
       arm_r         <= 1'b0;
       arm_pending_r <= 1'b0;
-      fm_mode_r     <= mode_t'(FM_MODE_RESET);
+      fm_mode_r     <= FM_MODE_RESET;
       loop_kp_r     <= LOOP_KP_RESET;
       loop_ki_r     <= LOOP_KI_RESET;
       lock_thr_r    <= LOCK_THR_RESET;
@@ -302,7 +308,7 @@ module cpd_ctl_regs
       REG_FT_RATE:   o_rd_data = ft_rate_r;
       REG_FT_PHASE:  o_rd_data = ft_phase_r;
       REG_FT_START:  o_rd_data = ft_start_r;
-      REG_FM_MODE:   o_rd_data = {21'd0, fm_mode_r};
+      REG_FM_MODE:   o_rd_data = fm_read;
       REG_LOOP_GAIN: o_rd_data = loop_read;
       REG_LOCK_THR:  o_rd_data = {16'd0, lock_thr_r};
       REG_LOS:       o_rd_data = los_read;

@@ -1,0 +1,497 @@
+// =============================================================================
+// cpd_ctl_tests.svh : control unit test sequences
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// Register table
+// -----------------------------------------------------------------------------
+typedef enum {
+  ACC_RO,
+  ACC_RW,
+  ACC_WO,
+  ACC_W1C
+} access_e;
+
+typedef struct {
+  logic [11:0] addr;
+  access_e     access;
+  logic [31:0] reset;
+  logic [31:0] mask;
+} reg_spec_t;
+
+function automatic logic [31:0] ctrl_reset();
+  return 32'h0000_0800 | ((EN_ACQ == 0) ? 32'h4 : 32'h0);
+endfunction
+
+function automatic logic [31:0] ctrl_mask();
+  return 32'h0000_0F19 | ((EN_ACQ == 0) ? 32'h0 : 32'h4);
+endfunction
+
+function automatic logic [31:0] version_value();
+  return {8'(MAX_M), 7'd0, 1'(EN_ACQ != 0), 8'd1, 8'd0};
+endfunction
+
+function automatic logic [31:0] status_reset();
+  return (EN_ACQ != 0) ? 32'h1 : 32'h0;
+endfunction
+
+reg_spec_t reg_table[$];
+
+task automatic build_table();
+  reg_table = {};
+  reg_table.push_back('{A_ID, ACC_RO, 32'h4350_4430, '0});
+  reg_table.push_back('{A_VERSION, ACC_RO, version_value(), '0});
+  reg_table.push_back('{A_CTRL, ACC_RW, ctrl_reset(), ctrl_mask()});
+  reg_table.push_back('{A_ERROR, ACC_W1C, 32'h0, 32'h3});
+  reg_table.push_back('{A_FT_RATE, ACC_RW, 32'h0800_0000, '1});
+  reg_table.push_back('{A_FT_PHASE, ACC_RW, 32'h0, '1});
+  reg_table.push_back('{A_FT_START, ACC_RW, 32'h0, '1});
+  reg_table.push_back('{A_FT_ARM, ACC_WO, 32'h0, '0});
+  reg_table.push_back('{A_FM_MODE, ACC_RW, 32'h8, 32'h7FF});
+  reg_table.push_back('{A_LOOP_GAIN, ACC_RW, 32'h606, 32'hF0F});
+  reg_table.push_back('{A_LOCK_THR, ACC_RW, 32'h200, 32'hFFFF});
+  reg_table.push_back('{A_LOS, ACC_RW, 32'h218, 32'hFFF});
+  reg_table.push_back('{A_STATUS, ACC_RO, status_reset(), '0});
+  reg_table.push_back('{A_BURST_NUM, ACC_RO, 32'h0, '0});
+  reg_table.push_back('{A_CNT_CLEAR, ACC_WO, 32'h0, '0});
+  for (int c = 0; c < NUM_COUNTERS; c++) begin
+    reg_table.push_back('{A_CNT + 12'(4 * c), ACC_RO, 32'h0, '0});
+  end
+endtask
+
+task automatic check_reset_values();
+  build_table();
+  foreach (reg_table[i]) begin
+    u_axil.expect_read(reg_table[i].addr, reg_table[i].reset);
+  end
+endtask
+
+// -----------------------------------------------------------------------------
+// Registers
+// -----------------------------------------------------------------------------
+task automatic test_regs();
+  logic [31:0] v;
+  logic [31:0] t0;
+  logic [ 1:0] resp;
+  longint      clear_cycle;
+  logic [31:0] patterns[4] = '{32'hFFFF_FFFF, 32'h0000_0000, 32'hA5A5_5A5A, 32'h5A5A_A5A5};
+  logic [11:0] reserved[4] = '{12'h03C, 12'h040, 12'h05C, 12'h07C};
+  logic [11:0] unmapped[8] = '{12'h024, 12'h02C, 12'h08C, 12'h0EC, 12'h0F4, 12'h148, 12'h800, 12'hFFC};
+  int          iters[6] = '{0, 1, 5, 8, 9, 15};
+
+  check_reset_values();
+
+  // Access types with walking patterns
+  foreach (reg_table[i]) begin
+    reg_spec_t r = reg_table[i];
+    if (r.addr == A_FM_MODE || r.addr == A_CNT_CLEAR || r.addr == A_FT_ARM) continue;
+    foreach (patterns[p]) begin
+      logic [31:0] pattern;
+      logic [31:0] want;
+      pattern = patterns[p];
+      // SOFT_RESET and ITER_MAX are checked on their own below
+      if (r.addr == A_CTRL) pattern = (pattern & ~32'h2 & ~32'hF00) | 32'h300;
+      u_axil.write(r.addr, pattern);
+      case (r.access)
+        ACC_RW:  want = (r.reset & ~r.mask) | (pattern & r.mask);
+        ACC_W1C: want = 32'h0;
+        default: want = r.reset;
+      endcase
+      if (r.addr == A_STATUS) continue;
+      u_axil.expect_read(r.addr, want);
+    end
+    if (r.access == ACC_RW) u_axil.write(r.addr, r.reset);
+  end
+
+  // Write-only registers read zero
+  u_axil.expect_read(A_FT_ARM, 32'h0);
+  u_axil.expect_read(A_CNT_CLEAR, 32'h0);
+
+  // Reserved and unmapped addresses
+  foreach (reserved[i]) begin
+    logic [11:0] a = reserved[i];
+    u_axil.write(a, 32'hFFFF_FFFF, OKAY);
+    u_axil.expect_read(a, 32'h0, '1, OKAY);
+  end
+  foreach (unmapped[i]) begin
+    logic [11:0] a = unmapped[i];
+    u_axil.write(a, 32'hFFFF_FFFF, SLVERR);
+    u_axil.expect_read(a, 32'h0, '1, SLVERR);
+  end
+
+  // Low address bits are ignored
+  u_axil.expect_read(A_ID + 12'h3, 32'h4350_4430);
+
+  // Byte strobes
+  u_axil.write(A_FT_PHASE, 32'h1122_3344);
+  u_axil.write_strb(A_FT_PHASE, 32'hAABB_CCDD, 4'b0100, resp);
+  u_axil.expect_read(A_FT_PHASE, 32'h11BB_3344);
+  u_axil.write(A_FT_PHASE, 32'h0);
+
+  // Iteration limit clamp
+  foreach (iters[i]) begin
+    int w = iters[i];
+    int want = (w == 0) ? 1 : (w > 8) ? 8 : w;
+    u_axil.write(A_CTRL, (ctrl_reset() & ~32'hF00) | 32'(w << 8));
+    u_axil.expect_read(A_CTRL, 32'(want << 8), 32'hF00);
+    if (iter_max !== 4'(want)) fail($sformatf("o_iter_max %0d, expected %0d", iter_max, want));
+  end
+  u_axil.write(A_CTRL, ctrl_reset());
+
+  // Forced mode refusal
+  u_axil.write(A_FM_MODE, 32'h0000_0125);
+  u_axil.expect_read(A_FM_MODE, 32'h0000_0125);
+  u_axil.write(A_FM_MODE, 32'h0000_000D, SLVERR);
+  u_axil.expect_read(A_FM_MODE, 32'h0000_0125);
+  u_axil.expect_read(A_ERROR, 32'h1);
+  u_axil.write(A_ERROR, 32'h1);
+  u_axil.expect_read(A_ERROR, 32'h0);
+  u_axil.write(A_FM_MODE, 32'h0000_0003, (MAX_M == 64) ? SLVERR : OKAY);
+  u_axil.expect_read(A_FM_MODE, (MAX_M == 64) ? 32'h125 : 32'h3);
+  u_axil.expect_read(A_ERROR, (MAX_M == 64) ? 32'h1 : 32'h0);
+  u_axil.write(A_ERROR, 32'h3);
+  u_axil.write(A_FM_MODE, 32'h8);
+
+  // Arm captures the forced timing words
+  u_axil.write(A_CTRL, ctrl_reset() | 32'h4);
+  u_axil.write(A_FT_RATE, 32'h0800_0123);
+  u_axil.write(A_FT_PHASE, 32'h0300_0000);
+  u_axil.write(A_FT_START, 32'h0001_0000);
+  u_axil.expect_read(A_STATUS, 32'h0, 32'h10);
+  u_axil.write(A_FT_ARM, 32'h1);
+  u_axil.expect_read(A_STATUS, 32'h10, 32'h10);
+  if (ft_rate !== 32'h0800_0123 || ft_phase !== 32'h0300_0000 || ft_start !== 32'h0001_0000)
+    fail("armed words differ from the registers");
+  u_axil.write(A_FT_RATE, 32'h0800_0456);
+  if (ft_rate !== 32'h0800_0123) fail("armed rate changed by a later write");
+  if (EN_ACQ != 0) begin
+    u_axil.write(A_CTRL, ctrl_reset());
+    u_axil.expect_read(A_STATUS, 32'h0, 32'h10);
+  end
+
+  // Status fields from the half-buffers and lock
+  hb_state = '{HB_DECODING, HB_FULL, HB_FILLING, HB_FREE};
+  lock = 1'b1;
+  u_axil.expect_read(A_STATUS, 32'h0000_E408, 32'h0000_FF08);
+  hb_state = '{default: HB_FREE};
+  lock = 1'b0;
+
+  // Time base advances by one a cycle between read acceptances
+  begin
+    logic [31:0] t1;
+    longint      c0;
+    u_axil.read(A_TIMEBASE, t0);
+    c0 = u_axil.ar_cycle;
+    u_axil.read(A_TIMEBASE, t1);
+    if (t1 - t0 != 32'(u_axil.ar_cycle - c0)) fail("time base does not count cycles");
+  end
+
+  // Counters, clear and clear meeting an increment
+  tick();
+  evt_count = 4'd8;
+  win_err_count = 4'd3;
+  tick(100);
+  evt_count = 4'd0;
+  win_err_count = 4'd0;
+  tick();
+  expect_counter(C_EVENTS, 800);
+  expect_counter(C_WIN_ERRORS, 300);
+  u_axil.write(A_CNT + 12'(4 * C_EVENTS), 32'h0);
+  expect_counter(C_EVENTS, 800);
+  evt_count = 4'd3;
+  u_axil.write(A_CNT_CLEAR, 32'h1);
+  clear_cycle = (u_axil.aw_cycle > u_axil.w_cycle) ? u_axil.aw_cycle : u_axil.w_cycle;
+  read_counter(C_EVENTS, v);
+  if (v !== 32'(3 * (u_axil.ar_cycle - clear_cycle)))
+    fail($sformatf("events after clear %0d, expected %0d", v, 3 * (u_axil.ar_cycle - clear_cycle)));
+  evt_count = 4'd0;
+  expect_counter(C_WIN_ERRORS, 0);
+
+  // Saturation, from a value loaded into the counter
+  u_dut.u_counters.count_r[C_EVENTS] = 32'hFFFF_FFF0;
+  evt_count = 4'd8;
+  tick(4);
+  evt_count = 4'd0;
+  expect_counter(C_EVENTS, 32'hFFFF_FFFF);
+  u_axil.write(A_CNT_CLEAR, 32'h1);
+  expect_counter(C_EVENTS, 0);
+endtask
+
+// -----------------------------------------------------------------------------
+// Bursts and records
+// -----------------------------------------------------------------------------
+int exp_bursts = 0;
+int exp_hdr_failed = 0;
+int exp_hdr_corrected = 0;
+int exp_truncated = 0;
+int exp_cw_dropped = 0;
+int exp_bursts_dropped = 0;
+bit stop_traffic = 1'b0;
+
+function automatic int outstanding();
+  return accepted - delivered_cw - skipped_cw;
+endfunction
+
+task automatic run_bursts(input int bursts, input int max_gap);
+  bit start_pending = 1'b0;
+  for (int b = 0; b < bursts && !stop_traffic; b++) begin
+    mode_t mode;
+    int choice;
+    if (!start_pending) pulse_frame_start();
+    start_pending = 1'b0;
+    exp_bursts++;
+    tick($urandom_range(10, 2));
+    mode = random_mode();
+    if ($urandom_range(9, 0) == 0) begin
+      header(1'b0, mode);
+      exp_hdr_failed++;
+      continue;
+    end
+    choice = $urandom_range(1, 0);
+    header(1'b1, mode, 1'(choice));
+    if (choice == 1) exp_hdr_corrected++;
+    for (int cw = 0; cw <= int'(mode.count_minus1); cw++) begin
+      tick($urandom_range(max_gap, 20));
+      if (stop_traffic) return;
+      if (outstanding() >= 6) begin
+        drop_cw(cw);
+        exp_cw_dropped += int'(mode.count_minus1) + 1 - cw;
+        if (cw == 0) exp_bursts_dropped++;
+        tick($urandom_range(max_gap, 20));
+        end_burst();
+        break;
+      end
+      choice = $urandom_range(19, 0);
+      if (choice == 0) begin
+        truncate_by_los(cw);
+        exp_truncated++;
+        break;
+      end else if (choice == 1) begin
+        // A new start in the payload truncates and begins the next burst
+        cw_index = 7'(cw);
+        expected.push_back('{is_cw: 0, status: status_word(4'd2, 0, overflow_next, 0, 0,
+                                                           cur_mode.m_code, cur_mode.rate,
+                                                           7'(cw), 16'(cur_burst), 0, 0),
+                             burst: 16'(cur_burst), cw: 7'(cw), beats: 0, optional: 0});
+        overflow_next = 1'b0;
+        pulse_frame_start();
+        exp_truncated++;
+        start_pending = 1'b1;
+        break;
+      end
+      accept_cw(cw);
+      if (cw == int'(mode.count_minus1)) end_burst();
+    end
+  end
+endtask
+
+task automatic check_burst_counters();
+  expect_counter(C_BURSTS, exp_bursts);
+  expect_counter(C_HDR_FAILED, exp_hdr_failed);
+  expect_counter(C_HDR_CORRECTED, exp_hdr_corrected);
+  expect_counter(C_TRUNCATED, exp_truncated);
+  expect_counter(C_CW_DROPPED, exp_cw_dropped);
+  expect_counter(C_BURSTS_DROPPED, exp_bursts_dropped);
+  expect_counter(C_CW_ACCEPTED, accepted);
+  expect_counter(C_CW_DECODED, delivered_cw);
+  expect_counter(C_REC_OVERFLOW, 0);
+endtask
+
+task automatic enable_block();
+  u_axil.write(A_CTRL, ctrl_reset() | 32'h5);
+endtask
+
+task automatic test_records();
+  logic [31:0] passed;
+  logic [31:0] failed;
+  enable_block();
+  u_sink.ready_percent = 60;
+  run_bursts(40, 400);
+  wait_drained();
+  check_burst_counters();
+  read_counter(C_CRC_PASSED, passed);
+  read_counter(C_CRC_FAILED, failed);
+  if (passed + failed != 32'(delivered_cw)) fail("CRC counters do not add up");
+  u_axil.expect_read(A_BURST_NUM, 32'(cur_burst));
+  u_axil.expect_read(A_STATUS, 32'h0, 32'h001F_0047);
+  $display("records: %0d codewords, %0d events", delivered_cw, delivered_events);
+endtask
+
+// -----------------------------------------------------------------------------
+// Soft reset with a record in flight
+// -----------------------------------------------------------------------------
+task automatic test_srst();
+  int srst_accepts = 0;
+  int burst_before;
+  enable_block();
+  u_sink.ready_percent = 15;
+  u_dec.max_delay = 50;
+  fork
+    run_bursts(6, 60);
+  join_none
+  wait (in_record && beat_index >= 3);
+  stop_traffic = 1'b1;
+  // let the stimulus thread reach its stop check
+  tick(2);
+  disable fork;
+  cw_accept = 1'b0;
+  drop = 1'b0;
+  los = 1'b0;
+  frame_start = 1'b0;
+  burst_done = 1'b0;
+
+  u_axil.write(A_CTRL, ctrl_reset() | 32'h7);
+  foreach (expected[i]) expected[i].optional = 1'b1;
+  if (!srst) fail("soft reset not active after the write response");
+  u_axil.expect_read(A_CTRL, 32'h2, 32'h2);
+  u_axil.expect_read(A_STATUS, 32'h20, 32'h20);
+
+  // An accept during the soft reset is discarded
+  accept_cw(0);
+  srst_accepts++;
+
+  // First cycle after the soft reset: a start and a register read
+  wait (!srst);
+  @(negedge clk);
+  burst_before = burst_count;
+  fork
+    pulse_frame_start();
+    u_axil.expect_read(A_ID, 32'h4350_4430);
+  join
+  u_axil.expect_read(A_STATUS, 32'h2, 32'h7);
+  u_axil.expect_read(A_BURST_NUM, 32'(burst_before));
+
+  // The rest of the old records drains and the new burst decodes
+  stop_traffic = 1'b0;
+  u_sink.ready_percent = 70;
+  begin
+    mode_t mode;
+    mode = '{m_code: M_16, rate: RATE_2_3, count_minus1: 7'd1};
+    header(1'b1, mode);
+    tick(30);
+    accept_cw(0);
+    tick(30);
+    accept_cw(1);
+    end_burst();
+  end
+  wait_drained();
+  while (expected.size() > 0 && expected[0].optional) begin
+    if (expected[0].is_cw) skipped_cw++;
+    void'(expected.pop_front());
+  end
+  expect_counter(C_CW_DISCARDED, skipped_cw + srst_accepts);
+  if (delivered_cw + skipped_cw != accepted) fail("codewords lost across the soft reset");
+  $display("srst: %0d delivered, %0d discarded", delivered_cw, skipped_cw + srst_accepts);
+endtask
+
+// -----------------------------------------------------------------------------
+// Event record overflow
+// -----------------------------------------------------------------------------
+task automatic test_overflow();
+  int          delivered;
+  int          previous;
+  logic [31:0] lost;
+  enable_block();
+  sb_enable = 1'b0;
+  u_sink.ready_percent = 0;
+  for (int b = 0; b < 40; b++) begin
+    pulse_frame_start();
+    tick(2);
+    header(1'b0, '{m_code: M_16, rate: RATE_1_2, count_minus1: 7'd0});
+    tick();
+  end
+  tick(20);
+  u_sink.ready_percent = 100;
+  tick(200);
+  delivered = 0;
+  previous  = -1;
+  foreach (u_sink.beats[i]) begin
+    logic [63:0] d = u_sink.beats[i].data;
+    int burst = int'(d[31:24]);
+    if (!u_sink.beats[i].user || !u_sink.beats[i].last) fail("event record not a single beat");
+    if (d[3:0] != 4'd3) fail("not a header error record");
+    if (burst <= previous) fail("records out of order");
+    if (d[5] != (burst != previous + 1)) begin
+      fail($sformatf("overflow flag %0b on burst %0d after %0d", d[5], burst, previous));
+    end
+    previous = burst;
+    delivered++;
+  end
+  read_counter(C_REC_OVERFLOW, lost);
+  if (lost == 0) fail("no event record was lost");
+  if (32'(delivered) + lost != 32'd40) fail($sformatf("%0d delivered + %0d lost", delivered, lost));
+  u_axil.expect_read(A_ERROR, 32'h2);
+  u_axil.write(A_ERROR, 32'h2);
+  u_axil.expect_read(A_ERROR, 32'h0);
+  $display("overflow: %0d delivered, %0d lost", delivered, lost);
+endtask
+
+// -----------------------------------------------------------------------------
+// i_rst_n in mid-traffic
+// -----------------------------------------------------------------------------
+task automatic test_reset();
+  enable_block();
+  u_sink.ready_percent = 20;
+  fork
+    run_bursts(6, 60);
+  join_none
+  wait (in_record && beat_index >= 2);
+  stop_traffic = 1'b1;
+  tick(2);
+  disable fork;
+  cw_accept = 1'b0;
+  frame_start = 1'b0;
+
+  // Reset with transfers offered throughout
+  rst_n = 1'b0;
+  u_axil.o_arvalid = 1'b1;
+  u_axil.o_araddr = A_ID;
+  u_axil.o_awvalid = 1'b1;
+  u_axil.o_awaddr = A_FT_PHASE;
+  u_axil.o_wvalid = 1'b1;
+  u_axil.o_wdata = 32'h0102_0304;
+  u_axil.o_wstrb = 4'hF;
+  tick(4);
+  expected.delete();
+  in_record = 1'b0;
+  u_sink.beats.delete();
+  burst_count = 0;
+  accepted = 0;
+  delivered_cw = 0;
+  skipped_cw = 0;
+  overflow_next = 1'b0;
+  rst_n = 1'b1;
+
+  // Every transfer is taken in the first cycle
+  @(posedge clk);
+  if (!(arready && awready && wready)) fail("transfer not accepted in the first cycle");
+  @(negedge clk);
+  u_axil.o_arvalid = 1'b0;
+  u_axil.o_awvalid = 1'b0;
+  u_axil.o_wvalid = 1'b0;
+  u_axil.o_rready = 1'b1;
+  u_axil.o_bready = 1'b1;
+  @(posedge clk);
+  if (!rvalid || rdata !== 32'h4350_4430 || rresp !== OKAY) fail("first-cycle read wrong");
+  if (!bvalid || bresp !== OKAY) fail("first-cycle write response wrong");
+  @(negedge clk);
+  u_axil.o_rready = 1'b0;
+  u_axil.o_bready = 1'b0;
+  u_axil.expect_read(A_FT_PHASE, 32'h0102_0304);
+  u_axil.write(A_FT_PHASE, 32'h0);
+  check_reset_values();
+
+  // Traffic again from a clean state
+  stop_traffic = 1'b0;
+  exp_bursts = 0;
+  exp_hdr_failed = 0;
+  exp_hdr_corrected = 0;
+  exp_truncated = 0;
+  exp_cw_dropped = 0;
+  exp_bursts_dropped = 0;
+  enable_block();
+  u_sink.ready_percent = 70;
+  run_bursts(4, 200);
+  wait_drained();
+  check_burst_counters();
+endtask
