@@ -6,14 +6,14 @@ MODEL_DIR   := dv/model
 MODEL_BUILD := $(BUILD_DIR)/model
 MODEL_TEST  := cd $(MODEL_DIR) && PYTHONDONTWRITEBYTECODE=1 PYTHONPATH=. $(PYTHON)
 
-TESTS += test-model-code test-model-llr test-model-siso test-model-decode
+TESTS += test-model-code test-model-llr test-model-siso test-model-decode test-model-dump
 
-.PHONY: test-model test-model-code test-model-llr test-model-siso test-model-decode model-cases
+.PHONY: test-model test-model-code test-model-llr test-model-siso test-model-decode test-model-dump model-cases
 
 # -----------------------------------------------------------------------------
 # Self-tests
 # -----------------------------------------------------------------------------
-test-model: test-model-code test-model-llr test-model-siso test-model-decode
+test-model: test-model-code test-model-llr test-model-siso test-model-decode test-model-dump
 
 test-model-code:
 	$(MODEL_TEST) tests/test_code.py
@@ -26,6 +26,9 @@ test-model-siso:
 
 test-model-decode:
 	$(MODEL_TEST) tests/test_decoder.py
+
+test-model-dump:
+	$(MODEL_TEST) tests/test_dump.py
 
 # -----------------------------------------------------------------------------
 # Standard SISO unit-test cases

@@ -38,6 +38,7 @@ def accumulate(x):
 
 
 def sat6(x):
+    """Clamp to the LLR range."""
     return np.clip(x, -LLR_MAX, LLR_MAX)
 
 
@@ -47,12 +48,14 @@ def normalize(x):
 
 
 def known_state(shape, states):
+    """State 0 known."""
     metric = np.full(tuple(shape) + (states,), KNOWN_OTHER, dtype=np.int32)
     metric[..., 0] = 0
     return metric
 
 
 def uniform_state(shape, states):
+    """Every state equally likely."""
     return np.zeros(tuple(shape) + (states,), dtype=np.int32)
 
 
@@ -94,6 +97,12 @@ def backward(step_update, gamma_win, valid_win, beta_start):
 
 
 def build_window_starts(prev_first, batch, wins, states, last_known):
+    """Metric entering each window's backward recursion, (B, 16, W, states).
+
+    prev_first is the beta of the previous phase at the first step of every
+    window, or None in the first phase. The last window of engine 15 starts
+    known when last_known is set and uniform otherwise.
+    """
     if prev_first is None:
         start = uniform_state((batch, code.ENGINES, wins), states)
     else:
@@ -107,6 +116,7 @@ def build_window_starts(prev_first, batch, wins, states, last_known):
 
 
 def build_alpha0(prev_end, batch, states):
+    """Forward start metric of every engine, (B, 16, states)."""
     if prev_end is None:
         alpha0 = uniform_state((batch, code.ENGINES), states)
     else:
@@ -126,6 +136,7 @@ def to_windows(x, wins):
 
 
 def from_windows(x, steps):
+    """Inverse of to_windows."""
     return x.reshape(x.shape[:2] + (-1,) + x.shape[4:])[:, :, :steps]
 
 
@@ -286,6 +297,7 @@ _outer_cache = {}
 
 
 def outer_tables(rate_code):
+    """Puncturing maps and segment sizes of the outer SISO."""
     if rate_code in _outer_cache:
         return _outer_cache[rate_code]
     step_idx, bit_idx = code.puncture_map(rate_code)

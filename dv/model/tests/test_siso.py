@@ -39,6 +39,24 @@ class PrimitiveTest(unittest.TestCase):
         self.assertEqual(int(siso.accumulate(np.array(values))), scalar_siso.accumulate(values))
 
 
+class RangeTest(unittest.TestCase):
+
+    def test_inner_metric_ranges(self):
+        # largest magnitudes: full metric table and saturated priors of one sign
+        for m_code in range(4):
+            counts, _ = noisy_case(m_code, 0, 60 + m_code, ns=4.0, nb=1.0)
+            metric = np.full((1, 16), 63, dtype=np.int32)
+            metric[0, 0] = 0
+            for sign in (-31, 31):
+                prior = np.full((1, code.CW_BITS), sign, dtype=np.int32)
+                gamma = siso.inner_gamma(counts[None], metric, prior, m_code)
+                reduced = siso.inner_reduce(gamma)
+                self.assertGreaterEqual(int(gamma.min()), -217)
+                self.assertLessEqual(int(gamma.max()), 280)
+                self.assertGreaterEqual(int(reduced.min()), -217)
+                self.assertLessEqual(int(reduced.max()), 310)
+
+
 class InnerTest(unittest.TestCase):
 
     def check_inner(self, m_code, seed):
