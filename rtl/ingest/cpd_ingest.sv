@@ -104,12 +104,19 @@ module cpd_ingest
       lane_valid_r    <= '0;
       info_b_r.active <= 1'b0;
       info_b_r.stop   <= 1'b0;
-      evt_count_r     <= '0;
-      win_err_count_r <= '0;
     end else begin
       lane_valid_r    <= i_nco.active ? lane_ok : '0;
       info_b_r.active <= i_nco.active;
       info_b_r.stop   <= i_nco.stop;
+    end
+  end
+
+  // Events of the last cycle before a soft reset are still counted
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evt_count_r     <= '0;
+      win_err_count_r <= '0;
+    end else begin
       evt_count_r     <= 4'(ok_count);
       win_err_count_r <= 4'(err_count);
     end

@@ -1,0 +1,31 @@
+# =============================================================================
+# rxfront.mk : slot assignment and tracking unit tests
+# =============================================================================
+
+RXF_BUILD  := $(BUILD_DIR)/rxfront
+RXF_BIN    := $(RXF_BUILD)/obj/cpd_rxfront_tb
+RXF_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDPARAM \
+              -CFLAGS -O1 -j 0 --top-module cpd_rxfront_tb
+RXF_SRC    := rtl/pkg/cpd_pkg.sv $(shell cat rtl/ingest/ingest.f rtl/track/track.f) \
+              dv/unit/rxfront/cpd_rxfront_tb.sv
+RXF_CASES  := basic ppm_pos ppm_neg m32 m64 m128 full winerr sat mode64 nomode los pullin \
+              restart srst
+
+TESTS += $(addprefix test-rxfront-,$(RXF_CASES))
+
+.PHONY: $(addprefix test-rxfront-,$(RXF_CASES))
+
+# -----------------------------------------------------------------------------
+# Testbench build
+# -----------------------------------------------------------------------------
+$(RXF_BIN): $(RXF_SRC) dv/unit/rxfront/rxfront.f
+	@mkdir -p $(RXF_BUILD)/obj
+	$(VERILATOR) $(RXF_VFLAGS) --Mdir $(RXF_BUILD)/obj -f dv/unit/rxfront/rxfront.f \
+	  -o cpd_rxfront_tb > $(RXF_BUILD)/build.log 2>&1 || { cat $(RXF_BUILD)/build.log; exit 1; }
+
+# -----------------------------------------------------------------------------
+# Cases, reference from the Python model of the timing chapter
+# -----------------------------------------------------------------------------
+$(addprefix test-rxfront-,$(RXF_CASES)): test-rxfront-%: $(RXF_BIN)
+	$(PYTHON) dv/unit/rxfront/rxfront_case.py --case $* --out $(RXF_BUILD)/cases/$*
+	$(RXF_BIN) +case=$(RXF_BUILD)/cases/$* +verilator+rand+reset+2 +verilator+seed+7
