@@ -13,10 +13,10 @@ typedef enum {
 } access_e;
 
 typedef struct {
-  logic [11:0] addr;
-  access_e     access;
-  logic [31:0] reset;
-  logic [31:0] mask;
+  logic [11:0]     addr;
+  access_e access;
+  logic [31:0]     reset;
+  logic [31:0]     mask;
 } reg_spec_t;
 
 function automatic logic [31:0] ctrl_reset();
@@ -72,12 +72,21 @@ endtask
 task automatic test_regs();
   logic [31:0] v;
   logic [31:0] t0;
-  logic [ 1:0] resp;
-  longint      clear_cycle;
+  logic [1:0] resp;
+  longint clear_cycle;
   logic [31:0] patterns[4] = '{32'hFFFF_FFFF, 32'h0000_0000, 32'hA5A5_5A5A, 32'h5A5A_A5A5};
   logic [11:0] reserved[4] = '{12'h03C, 12'h040, 12'h05C, 12'h07C};
-  logic [11:0] unmapped[8] = '{12'h024, 12'h02C, 12'h08C, 12'h0EC, 12'h0F4, 12'h148, 12'h800, 12'hFFC};
-  int          iters[6] = '{0, 1, 5, 8, 9, 15};
+  logic [11:0] unmapped[8] = '{
+      12'h024,
+      12'h02C,
+      12'h08C,
+      12'h0EC,
+      12'h0F4,
+      12'h148,
+      12'h800,
+      12'hFFC
+  };
+  int iters[6] = '{0, 1, 5, 8, 9, 15};
 
   check_reset_values();
 
@@ -178,8 +187,8 @@ task automatic test_regs();
 
   // Time base advances by one a cycle between read acceptances
   begin
-    logic [31:0] t1;
-    longint      c0;
+    logic   [31:0] t1;
+    longint        c0;
     u_axil.read(A_TIMEBASE, t0);
     c0 = u_axil.ar_cycle;
     u_axil.read(A_TIMEBASE, t1);
@@ -269,10 +278,27 @@ task automatic run_bursts(input int bursts, input int max_gap);
       end else if (choice == 1) begin
         // A new start in the payload truncates and begins the next burst
         cw_index = 7'(cw);
-        expected.push_back('{is_cw: 0, status: status_word(4'd2, 0, overflow_next, 0, 0,
-                                                           cur_mode.m_code, cur_mode.rate,
-                                                           7'(cw), 16'(cur_burst), 0, 0),
-                             burst: 16'(cur_burst), cw: 7'(cw), beats: 0, optional: 0});
+        expected.push_back('{is_cw: 0,
+                           status:
+                           status_word
+                           (
+                               4'd2,
+                               0,
+                               overflow_next,
+                               0,
+                               0,
+                               cur_mode.m_code,
+                               cur_mode.rate,
+                               7'(
+                               cw
+                               ),
+                               16'(
+                               cur_burst
+                               ),
+                               0,
+                               0
+                           ),
+                           burst: 16'(cur_burst), cw: 7'(cw), beats: 0, optional: 0});
         overflow_next = 1'b0;
         pulse_frame_start();
         exp_truncated++;
@@ -468,9 +494,9 @@ task automatic test_reset();
   @(negedge clk);
   u_axil.o_arvalid = 1'b0;
   u_axil.o_awvalid = 1'b0;
-  u_axil.o_wvalid = 1'b0;
-  u_axil.o_rready = 1'b1;
-  u_axil.o_bready = 1'b1;
+  u_axil.o_wvalid  = 1'b0;
+  u_axil.o_rready  = 1'b1;
+  u_axil.o_bready  = 1'b1;
   @(posedge clk);
   if (!rvalid || rdata !== 32'h4350_4430 || rresp !== OKAY) fail("first-cycle read wrong");
   if (!bvalid || bresp !== OKAY) fail("first-cycle write response wrong");

@@ -1,0 +1,1 @@
+rtl/top/cpd_top.sv
