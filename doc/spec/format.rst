@@ -142,8 +142,12 @@ Rate   Kept at even step t          Kept at odd step t
 ====== ============================ ==========================
 1/3    p0, p1, p2                   p0, p1, p2
 1/2    p0, p1                       p0, p1
-2/3    p0, p1                       p0
+2/3    p0, p1                       p1
 ====== ============================ ==========================
+
+Note that the odd step of rate 2/3 keeps p1, not p0. With p0 kept instead,
+the input pattern 1, 0, 1, 0, ... would leave every kept bit zero after its
+first steps, which makes the punctured code catastrophic.
 
 Interleaver
 ^^^^^^^^^^^

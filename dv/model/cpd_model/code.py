@@ -233,7 +233,7 @@ def kept_mask(rate_code, step):
         return (1, 1, 1)
     if rate_code == 1:
         return (1, 1, 0)
-    return (1, 1, 0) if step % 2 == 0 else (1, 0, 0)
+    return (1, 1, 0) if step % 2 == 0 else (0, 1, 0)
 
 
 def conv_encode(w):
