@@ -30,3 +30,28 @@ test-chest: chest-table
 	  > $(BUF_BUILD)/chest/build.log 2>&1 || { cat $(BUF_BUILD)/chest/build.log; exit 1; }
 	$(BUF_BUILD)/chest/obj/tb_chest +case=$(BUF_BUILD)/chest | tee $(BUF_BUILD)/chest/run.log
 	@grep -q "^PASS" $(BUF_BUILD)/chest/run.log
+
+# -----------------------------------------------------------------------------
+# Count buffers, both buffer sizes
+# -----------------------------------------------------------------------------
+CWBUF_RTL := rtl/pkg/cpd_pkg.sv rtl/common/cpd_ram_sp.sv $(shell cat rtl/chest/chest.f rtl/cwbuf/cwbuf.f)
+
+TESTS += test-cwbuf test-cwbuf-64
+
+.PHONY: test-cwbuf test-cwbuf-64
+
+test-cwbuf: MAX_M_TEST := 128
+test-cwbuf-64: MAX_M_TEST := 64
+
+test-cwbuf test-cwbuf-64:
+	@mkdir -p $(BUF_BUILD)/cwbuf$(MAX_M_TEST)
+	$(PYTHON) dv/unit/cwbuf/cwbuf_ref.py --max-m $(MAX_M_TEST) --out $(BUF_BUILD)/cwbuf$(MAX_M_TEST)
+	$(VERILATOR) $(BUF_VFLAGS) --top-module tb_cwbuf -GMAX_M=$(MAX_M_TEST) \
+	  --Mdir $(BUF_BUILD)/cwbuf$(MAX_M_TEST)/obj $(CWBUF_RTL) dv/unit/cwbuf/tb_cwbuf.sv -o tb_cwbuf \
+	  > $(BUF_BUILD)/cwbuf$(MAX_M_TEST)/build.log 2>&1 || { cat $(BUF_BUILD)/cwbuf$(MAX_M_TEST)/build.log; exit 1; }
+	@fail=0; for c in $$(cat $(BUF_BUILD)/cwbuf$(MAX_M_TEST)/scenarios.txt); do \
+	  $(BUF_BUILD)/cwbuf$(MAX_M_TEST)/obj/tb_cwbuf +case=$(BUF_BUILD)/cwbuf$(MAX_M_TEST)/$$c \
+	    > $(BUF_BUILD)/cwbuf$(MAX_M_TEST)/$$c.log 2>&1; \
+	  echo "$$c: $$(grep -E '^(PASS|FAIL)' $(BUF_BUILD)/cwbuf$(MAX_M_TEST)/$$c.log | tail -1)"; \
+	  grep -q "^PASS" $(BUF_BUILD)/cwbuf$(MAX_M_TEST)/$$c.log || fail=1; \
+	done; exit $$fail
