@@ -8,8 +8,8 @@ RXF_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno
               -CFLAGS -O1 -j 0 --top-module cpd_rxfront_tb
 RXF_SRC    := rtl/pkg/cpd_pkg.sv $(shell cat rtl/ingest/ingest.f rtl/track/track.f) \
               dv/unit/rxfront/cpd_rxfront_tb.sv
-RXF_CASES  := basic ppm_pos ppm_neg m32 m64 m128 full winerr sat mode64 nomode los pullin \
-              restart srst
+RXF_CASES  := basic wrap ppm_pos ppm_neg m32 m64 m128 full winerr sat mode64 nomode los pullin \
+              restart srst acq
 
 TESTS += $(addprefix test-rxfront-,$(RXF_CASES))
 

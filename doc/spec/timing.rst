@@ -146,7 +146,7 @@ cycle in which the time base reads T loads the NCO for window T with
 Φ = i_acq_phase, the step i_acq_rate and I = 0, in a lead-in symbol of 20
 slots. The symbols that follow belong to field Sync. An i_acq_frame pulse in
 the cycle in which the time base reads T makes the first symbol that begins
-in window T − 1 or later header symbol 0, and o_frame_start is asserted with
+in window T or later header symbol 0, and o_frame_start is asserted with
 it.
 
 Mode

@@ -14,6 +14,8 @@ module cpd_rxfront_tb;
   localparam int CTL_MODE = 2;
   localparam int CTL_STOP = 4;
   localparam int CTL_SRST = 8;
+  localparam int CTL_PRESET = 16;
+  localparam int CTL_FRAME = 32;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and time base
@@ -33,6 +35,9 @@ module cpd_rxfront_tb;
   logic     [    FE_LANES-1:0]              fe_valid;
   logic     [    FE_LANES-1:0][   TS_W-1:0] fe_ts;
   logic                                     srst;
+  logic                                     ft_en;
+  logic                                     acq_preset;
+  logic                                     acq_frame;
   logic                                     ft_arm;
   logic     [       NCO_W-1:0]              ft_rate;
   logic     [       NCO_W-1:0]              ft_phase;
@@ -90,7 +95,7 @@ module cpd_rxfront_tb;
       .i_rst_n      (rst_n),
       .i_srst       (srst),
       .i_timebase   (timebase),
-      .i_ft_en      (1'b1),
+      .i_ft_en      (ft_en),
       .i_ft_rate    (ft_rate),
       .i_ft_phase   (ft_phase),
       .i_ft_start   (ft_start),
@@ -103,10 +108,10 @@ module cpd_rxfront_tb;
       .i_burst_stop (burst_stop),
       .i_mode_valid (mode_valid),
       .i_mode       (mode),
-      .i_acq_preset (1'b0),
-      .i_acq_rate   ('0),
-      .i_acq_phase  ('0),
-      .i_acq_frame  (1'b0),
+      .i_acq_preset (acq_preset),
+      .i_acq_rate   (ft_rate),
+      .i_acq_phase  (ft_phase),
+      .i_acq_frame  (acq_frame),
       .i_slot_valid (slot_valid),
       .i_slot_count (slot_count),
       .i_slot_tsum  (slot_tsum),
@@ -150,6 +155,7 @@ module cpd_rxfront_tb;
   int          got_err;
   int          got_los;
   int          got_frames;
+  int          got_loads;
   int          last_beat_cycle;
   int          cycle;
   int          errors;
@@ -175,7 +181,7 @@ module cpd_rxfront_tb;
           got_last[got_beats]  = int'(beat.sym_last);
           got_field[got_beats] = int'(beat.field);
           got_guard[got_beats] = int'(beat.guard_sum);
-          got_frame[got_beats] = got_frames - 1;
+          got_frame[got_beats] = got_loads - 1;
         end
         got_beats++;
         last_beat_cycle = cycle;
@@ -187,6 +193,10 @@ module cpd_rxfront_tb;
           $display("ERROR: o_los in cycle %0d, last beat in cycle %0d", cycle, last_beat_cycle);
           errors++;
         end
+      end
+      if (nco.active && nco.flush) begin
+        got_loads++;
+        los_seen = 1'b0;
       end
       if (frame_start) begin
         got_frames++;
@@ -203,6 +213,8 @@ module cpd_rxfront_tb;
     int           fd;
     int           ncycles;
     int           drain;
+    int           ft_en_cfg;
+    logic  [31:0] base;
     int           kp;
     int           ki;
     int           thr;
@@ -227,7 +239,21 @@ module cpd_rxfront_tb;
     // Configuration
     fd = $fopen({dir, "/config.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/config.txt", dir);
-    rc = $fscanf(fd, "%d %d %d %d %d %d %d %d", ncycles, drain, kp, ki, thr, lsyms, llevel, mcode);
+    rc = $fscanf(
+        fd,
+        "%d %d %d %d %d %d %d %d %d %d",
+        ncycles,
+        drain,
+        base,
+        ft_en_cfg,
+        kp,
+        ki,
+        thr,
+        lsyms,
+        llevel,
+        mcode
+    );
+    if (rc != 10) $fatal(1, "short config.txt");
     $fclose(fd);
 
     // Expected beats
@@ -260,6 +286,9 @@ module cpd_rxfront_tb;
     fe_valid        = '0;
     fe_ts           = '0;
     srst            = 1'b0;
+    ft_en           = (ft_en_cfg != 0);
+    acq_preset      = 1'b0;
+    acq_frame       = 1'b0;
     ft_arm          = 1'b0;
     ft_rate         = '0;
     ft_phase        = '0;
@@ -271,6 +300,7 @@ module cpd_rxfront_tb;
     got_evt         = 0;
     got_err         = 0;
     got_los         = 0;
+    got_loads       = 0;
     got_frames      = 0;
     errors          = 0;
     last_beat_cycle = -10;
@@ -310,7 +340,7 @@ module cpd_rxfront_tb;
         mask = 0;
         ctl  = 0;
       end
-      timebase = TIMEBASE_W'(t);
+      timebase = base + TIMEBASE_W'(t);
       cycle    = t;
       fe_valid = FE_LANES'(mask);
       for (int l = 0; l < FE_LANES; l++) begin
@@ -323,6 +353,8 @@ module cpd_rxfront_tb;
       mode_valid = (ctl & CTL_MODE) != 0;
       burst_stop = (ctl & CTL_STOP) != 0;
       srst       = (ctl & CTL_SRST) != 0;
+      acq_preset = (ctl & CTL_PRESET) != 0;
+      acq_frame  = (ctl & CTL_FRAME) != 0;
       @(posedge clk);
       #0.5;
     end

@@ -36,6 +36,8 @@ CTL_ARM = 1
 CTL_MODE = 2
 CTL_STOP = 4
 CTL_SRST = 8
+CTL_PRESET = 16
+CTL_FRAME = 32
 
 # Beats whose last slot completed this many windows before the end must be out
 LATENCY_WINDOWS = 12
@@ -54,8 +56,10 @@ def clamp(value, low, high):
 class Frame:
     """NCO, field sequence and loop of one frame, from its start to its end."""
 
-    def __init__(self, rate, phase, cfg, mode_m, frame_id):
+    def __init__(self, rate, phase, cfg, mode_m, frame_id, acq=False):
         self.cfg = cfg
+        self.acq = acq
+        self.header_sym = None if acq else 0
         self.frame_id = frame_id
         self.rate = rate
         self.step_base = rate
@@ -72,7 +76,7 @@ class Frame:
         self.slots = {}
         self.done_window = {}
         self.end_window = None
-        self.max_error = []
+        self.starts = 0 if acq else 1
 
     # Field and lengths of symbol s (s = -1 is the lead-in)
     def field(self, s):
@@ -80,6 +84,9 @@ class Frame:
             return FIELD_NONE
         if self.stop_target is not None and s >= self.stop_target:
             return None
+        if self.header_sym is None or s < self.header_sym:
+            return FIELD_SYNC
+        s -= self.header_sym
         if s < HEADER_SYMS:
             return FIELD_HEADER
         if s < HEADER_SYMS + PAD_SYMS:
@@ -196,7 +203,7 @@ class Frame:
         return out
 
 
-def reference(cfg, cycles):
+def reference(cfg, cycles, base=0):
     """Runs the chapter's rules over the cycle list. Returns beats and totals."""
     frames = []
     frame = None
@@ -215,15 +222,25 @@ def reference(cfg, cycles):
         if ctl & CTL_STOP and frame is not None and frame.active:
             frame.active = False
             cutoffs.append((frame, t))
-        if pending is not None and pending[2] == t:
+        if pending is not None and pending[2] == (t + base) % (1 << 32):
             if frame is not None and frame.active:
                 frame.active = False
                 cutoffs.append((frame, t))
             frame = Frame(pending[0], pending[1], cfg, None, len(frames))
             frames.append(frame)
             pending = None
-        if ctl & CTL_ARM:
+        if ctl & CTL_ARM and cfg["ft_en"]:
             pending = (cyc["arm"][0], cyc["arm"][1], cyc["arm"][2])
+        if ctl & CTL_PRESET and not cfg["ft_en"]:
+            if frame is not None and frame.active:
+                frame.active = False
+                cutoffs.append((frame, t))
+            frame = Frame(cyc["arm"][0], cyc["arm"][1], cfg, None, len(frames), acq=True)
+            frames.append(frame)
+        if ctl & CTL_FRAME and frame is not None and frame.active and frame.acq:
+            if frame.header_sym is None and frame.field(frame.sym) in (FIELD_NONE, FIELD_SYNC):
+                frame.header_sym = frame.sym + 1
+                frame.starts += 1
         if ctl & CTL_MODE and frame is not None and frame.active:
             if frame.field(frame.sym) in (FIELD_HEADER, FIELD_PAD):
                 frame.mode_m = cfg["mode_m"]
@@ -231,7 +248,7 @@ def reference(cfg, cycles):
         for valid, ts in cyc["lanes"]:
             if not valid:
                 continue
-            if (ts >> 7) != t % WIN_MOD:
+            if (ts >> 7) != (t + base) % WIN_MOD:
                 err += 1
                 continue
             evt += 1
@@ -275,6 +292,8 @@ def photon_ticks(rng, p):
     slot_ticks = TICKS_PER_SLOT / (1.0 + p["eps_ppm"] * 1e-6)
     syms, total_slots = burst_symbols(rng, p["mode_m"], p["payload_syms"])
     times = []
+    for i in range(p["pre_syms"]):
+        syms.append(((i - p["pre_syms"]) * FRAME_L, FRAME_L, int(rng.integers(0, FRAME_M))))
     for offset, _, pulse in syms:
         if pulse is None:
             continue
@@ -301,7 +320,7 @@ def build_cycles(rng, p, ticks):
         for lane in range(LANES):
             if lane in slot_of:
                 tick = slot_of[lane]
-                win = t % WIN_MOD
+                win = (t + p["base"]) % WIN_MOD
                 if rng.random() < p["wrong_win"]:
                     win = (win + int(rng.integers(1, WIN_MOD))) % WIN_MOD
                 lanes.append((1, (win << 7) | (tick % TICKS_PER_WIN)))
@@ -340,11 +359,15 @@ BASE = dict(
     give_mode=True,
     extra=[],
     tail=400,
+    base=0,
+    pre_syms=0,
+    ft_en=1,
     seed=1,
 )
 
 CASES = {
     "basic": dict(),
+    "wrap": dict(base=(1 << 32) - 700, need="wrap"),
     "ppm_pos": dict(eps_ppm=50.0, rate_ppm=50.0, payload_syms=1400, kp=15, ki=15, need="slip9"),
     "ppm_neg": dict(eps_ppm=-50.0, rate_ppm=-50.0, payload_syms=1400, kp=15, ki=15,
                     need="slip7"),
@@ -361,6 +384,8 @@ CASES = {
                    ns=4.0, tail=-100, need="pullin"),
     "restart": dict(payload_syms=60, extra=["restart"], need="restart"),
     "srst": dict(payload_syms=60, extra=["srst"], need="srst"),
+    "acq": dict(ft_en=0, pre_syms=60, t_header=25000, eps_ppm=-30.0, rate_ppm=-25.0,
+                need="acq"),
 }
 
 
@@ -381,15 +406,25 @@ def make_case(name, overrides=None):
 
     def arm(cycle, rate_word, phase_word, start_window):
         cycles[cycle]["ctl"] |= CTL_ARM
-        cycles[cycle]["arm"] = (rate_word, phase_word, start_window)
+        cycles[cycle]["arm"] = (rate_word, phase_word, (start_window + p["base"]) % (1 << 32))
 
     def give_mode(start_window, header_tick):
         # Mode during pad symbol 2
         pad_tick = header_tick + (HEADER_SYMS + 2) * FRAME_L * TICKS_PER_SLOT
         cycles[pad_tick // TICKS_PER_WIN + 2]["ctl"] |= CTL_MODE
 
-    start, phase = forced_start(p, p["t_header"], rate)
-    arm(start - 5, rate, phase, start)
+    if p["ft_en"]:
+        start, phase = forced_start(p, p["t_header"], rate)
+        arm(start - 5, rate, phase, start)
+    else:
+        # Preset ten symbols into the sync symbols, frame just ahead of the header
+        slot_ticks = TICKS_PER_SLOT / (1.0 + p["eps_ppm"] * 1e-6)
+        t_first = p["t_header"] - p["pre_syms"] * FRAME_L * slot_ticks
+        start = int(t_first + 10 * FRAME_L * slot_ticks) // TICKS_PER_WIN
+        position = ((start * TICKS_PER_WIN - t_first) / slot_ticks) % FRAME_L
+        cycles[start]["ctl"] |= CTL_PRESET
+        cycles[start]["arm"] = (rate, int(position * ONE), 0)
+        cycles[p["t_header"] // TICKS_PER_WIN - 1]["ctl"] |= CTL_FRAME
     if p["give_mode"]:
         give_mode(start, p["t_header"])
 
@@ -409,12 +444,13 @@ def make_case(name, overrides=None):
         for t, ev in enumerate(extra):
             free = [i for i, (v, _) in enumerate(cycles[t]["lanes"]) if not v]
             for lane, tick in zip(free, ev):
-                cycles[t]["lanes"][lane] = (1, ((t % WIN_MOD) << 7) | (tick % TICKS_PER_WIN))
+                win = (t + p["base"]) % WIN_MOD
+                cycles[t]["lanes"][lane] = (1, (win << 7) | (tick % TICKS_PER_WIN))
 
     cfg = dict(kp=p["kp"], ki=p["ki"], los_syms=p["los_syms"], los_level=p["los_level"],
-               mode_m=p["mode_m"])
+               mode_m=p["mode_m"], ft_en=p["ft_en"])
     idle = dict(lanes=[(0, 0)] * LANES, ctl=0, arm=(0, 0, 0))
-    result = reference(cfg, cycles + [idle] * DRAIN_CYCLES)
+    result = reference(cfg, cycles + [idle] * DRAIN_CYCLES, p["base"])
     return p, cfg, cycles, result
 
 
@@ -433,6 +469,8 @@ def check_needs(name, p, cycles, result):
             if len(slots) == want and len({s for s, _ in slots}) == 2:
                 hits += 1
         return hits > 0, f"{hits} windows of {want} slots across a symbol boundary"
+    if need == "wrap":
+        return p["base"] + len(cycles) > (1 << 32), "time base wraps during the burst"
     if need == "full":
         full = sum(1 for c in cycles if all(v for v, _ in c["lanes"]))
         return full > 100, f"{full} cycles with all lanes valid"
@@ -453,6 +491,11 @@ def check_needs(name, p, cycles, result):
         n = sum(c for c, _ in late)
         mean = sum(t for _, t in late) / max(n, 1) / 64.0
         return abs(mean) < 0.05 and n > 100, f"mean pulse offset {mean:+.4f} slot over {n} events"
+    if need == "acq":
+        # The header must begin where the transmitter put it
+        syncs = fr.header_sym
+        return (syncs is not None and fr.starts == 1 and fr.sym > syncs + HEADER_SYMS + PAD_SYMS
+                and 45 <= syncs <= 51), f"{syncs} sync symbols before the header"
     if need in ("restart", "srst"):
         return len(frames) == 2 and frames[1].sym > HEADER_SYMS + PAD_SYMS, "second frame runs"
     return True, "no corner"
@@ -464,7 +507,7 @@ def check_needs(name, p, cycles, result):
 def write_case(out, p, cfg, cycles, result):
     os.makedirs(out, exist_ok=True)
     with open(os.path.join(out, "config.txt"), "w") as f:
-        f.write(f"{len(cycles)} {DRAIN_CYCLES} {p['kp']} {p['ki']} {p['lock_thr']} "
+        f.write(f"{len(cycles)} {DRAIN_CYCLES} {p['base']} {p['ft_en']} {p['kp']} {p['ki']} {p['lock_thr']} "
                 f"{p['los_syms']} {p['los_level']} {int(np.log2(p['mode_m'] // 16))}\n")
     with open(os.path.join(out, "cycles.txt"), "w") as f:
         for c in cycles:
@@ -476,8 +519,9 @@ def write_case(out, p, cfg, cycles, result):
     last = frames[-1]
     lock = int(last.active and last.lock_avg <= p["lock_thr"])
     los = sum(int(fr.los) for fr in frames)
+    starts = sum(fr.starts for fr in frames)
     with open(os.path.join(out, "expect.txt"), "w") as f:
-        f.write(f"{len(result['beats'])} {result['evt']} {result['err']} {los} {len(frames)} "
+        f.write(f"{len(result['beats'])} {result['evt']} {result['err']} {los} {starts} "
                 f"{lock}\n")
         for b in result["beats"]:
             word = sum(c << (4 * i) for i, c in enumerate(b["counts"]))
@@ -491,8 +535,10 @@ def main():
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     # Slide the burst against the windows until the corner case occurs
-    for attempt in range(40):
-        p, cfg, cycles, result = make_case(args.case, dict(t_header=1000 + 23 * attempt))
+    slide = CASES[args.case].get("need") in ("slip9", "slip7")
+    for attempt in range(40 if slide else 1):
+        overrides = dict(t_header=BASE["t_header"] + 23 * attempt) if slide else {}
+        p, cfg, cycles, result = make_case(args.case, overrides)
         ok, what = check_needs(args.case, p, cycles, result)
         if ok:
             break
