@@ -84,8 +84,8 @@ ignored. The slave holds one write and one read at a time.
 A write address and write data are accepted independently, each when its
 ready is high. o_axil_awready is high while no write address is held and no
 write response is pending, and o_axil_wready likewise for the data. The
-write is performed in the cycle after both have been accepted, and
-o_axil_bvalid rises in that same cycle. Byte strobes apply to every
+register takes the new value, and o_axil_bvalid rises, in the cycle after
+the later of the two handshakes. Byte strobes apply to every
 read-write field, and a byte whose strobe is low keeps its value. An action
 bit (soft reset, arm, counter clear) acts only when the byte holding it is
 strobed.
@@ -247,7 +247,9 @@ to 15 stores 8.
 While ENABLE is clear, a burst start (the armed forced start, or a preamble
 found by acquisition) is not followed. The framing stops at once, no burst
 number is used and no record is queued. Clearing ENABLE does not end a
-burst in progress, and it does not cancel a pending armed start.
+burst in progress, and it does not cancel a pending armed start. A start
+that arrives in the payload of such a burst still ends it with a truncated
+record.
 
 ES_EN and ITER_MAX are sampled when the decoder takes a codeword, and FM_EN
 and FM_MODE at the end of the header field. FT_EN should be changed only
@@ -394,7 +396,9 @@ Offset  Name                    Increment
 0x144   CNT_DEC_BUSY            Cycles with the decoder busy
 ======= ======================= ===============================================
 
-A result is taken for output when its status beat is placed on the stream.
+A result is taken for output when the output stage starts its record. A
+codeword accepted while the soft reset runs is counted in CNT_CW_DISCARDED
+and not in CNT_CW_ACCEPTED.
 CNT_CW_DROPPED adds the declared count less the codeword number of the
 dropped record. CNT_SYNCS and CNT_SYNC_MISSES stay zero in the EN_ACQ = 0
 build.
