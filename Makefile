@@ -94,6 +94,9 @@ mutants:
 	  --build-dir $(BUILD_DIR)/infra/mutants --timeout $(TEST_TIMEOUT) \
 	  $(addprefix --unit ,$(MUTANT_UNITS))
 
+print-%:
+	@echo $($*)
+
 fer:
 	@mkdir -p $(BUILD_DIR)/fer
 	$(PYTHON) dv/model/fer.py --out $(BUILD_DIR)/fer

@@ -1,0 +1,155 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run.py : applies mutants to copies of the tree and runs their tests
+# =============================================================================
+
+import argparse
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from draw import read_table, write_table  # noqa: E402
+
+# Compile-time failures in a test log. A simulator that stops on an assertion
+# or a watchdog prints none of these.
+BUILD_ERROR_RE = re.compile(
+    r"(%Error: Exiting due to|%Error-[A-Z]+:|\.(cpp|h|c):\d+:\d+: error:|syntax error|"
+    r"I give up|error\(s\) during elaboration|No rule to make target|^ERROR: )",
+    re.MULTILINE)
+
+
+# -----------------------------------------------------------------------------
+# Copy and mutation
+# -----------------------------------------------------------------------------
+def copy_tree(root, target):
+    if os.path.exists(target):
+        shutil.rmtree(target)
+    shutil.copytree(root, target, symlinks=True,
+                    ignore=shutil.ignore_patterns(".git", "build", "__pycache__"))
+
+
+def apply(tree, row):
+    """Mutate the row's line in the copy, or say why it cannot be."""
+    path = os.path.join(tree, row["file"])
+    if not os.path.exists(path):
+        return "line gone"
+    with open(path, encoding="utf-8") as handle:
+        lines = handle.read().split("\n")
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1] != row["old"]:
+        # A line that moved but is still unique keeps its row
+        moved = [n for n, text in enumerate(lines, 1) if text == row["old"]]
+        if len(moved) != 1:
+            return "line gone"
+        number = moved[0]
+    lines[number - 1] = row["new"]
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write("\n".join(lines))
+    return None
+
+
+def run_make(tree, targets, timeout, log_path):
+    """Run each target in the copy, stopping at the first failure."""
+    deadline = time.monotonic() + timeout
+    with open(log_path, "w", encoding="utf-8") as log:
+        for target in targets:
+            process = subprocess.Popen(["make", "--no-print-directory", target], cwd=tree,
+                                       stdout=log, stderr=subprocess.STDOUT,
+                                       start_new_session=True)
+            try:
+                code = process.wait(timeout=max(1, deadline - time.monotonic()))
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                return "timeout"
+            if code != 0:
+                return "failed"
+    return "passed"
+
+
+def classify(outcome, log_path):
+    if outcome == "timeout":
+        return "timeout"
+    if outcome == "passed":
+        return "survived"
+    with open(log_path, encoding="utf-8", errors="replace") as handle:
+        text = handle.read()
+    if BUILD_ERROR_RE.search(text):
+        return "build error"
+    return "killed"
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser(description="Run mutants against their tests.")
+    parser.add_argument("--root", default=".")
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--build-dir", default="build/infra/mutants")
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--unit", action="append", help="units to run (default all)")
+    parser.add_argument("--id", action="append", help="mutant ids to run")
+    parser.add_argument("--prune", action="store_true",
+                        help="remove rows that do not build or whose line is gone")
+    args = parser.parse_args()
+
+    root = os.path.abspath(args.root)
+    table_path = os.path.join(root, args.table)
+    if not os.path.exists(table_path):
+        print(f"mutants: no table at {args.table}")
+        print("0 killed, 0 survived, 1 not run")
+        return 1
+    rows = read_table(table_path)
+    chosen = [r for r in rows
+              if (not args.unit or r["unit"] in args.unit) and (not args.id or r["id"] in args.id)]
+    if not chosen:
+        print("mutants: no row matches")
+        print("0 killed, 0 survived, 1 not run")
+        return 1
+
+    build = os.path.abspath(args.build_dir)
+    os.makedirs(build, exist_ok=True)
+    results = {}
+    for row in chosen:
+        tree = os.path.join(build, f"m{row['id']}", "tree")
+        log_path = os.path.join(build, f"m{row['id']}", "test.log")
+        copy_tree(root, tree)
+        status = apply(tree, row)
+        if status is None:
+            start = time.monotonic()
+            status = classify(run_make(tree, row["test"].split(), args.timeout, log_path),
+                              log_path)
+            seconds = time.monotonic() - start
+        else:
+            seconds = 0.0
+        shutil.rmtree(os.path.join(tree, "build"), ignore_errors=True)
+        results[row["id"]] = status
+        print(f"{row['id']:>4} {row['unit']:<7} {row['file']}:{row['line']:<5} "
+              f"{status:<12} {seconds:6.1f} s  {row['test']}", flush=True)
+
+    with open(os.path.join(build, "results.tsv"), "w", encoding="utf-8") as handle:
+        for row in chosen:
+            handle.write(f"{row['id']}\t{row['unit']}\t{results[row['id']]}\n")
+
+    if args.prune:
+        gone = {i for i, s in results.items() if s in ("build error", "line gone")}
+        if gone:
+            write_table(table_path, [r for r in rows if r["id"] not in gone])
+            print(f"mutants: removed rows {' '.join(sorted(gone, key=int))}")
+
+    killed = sum(1 for s in results.values() if s == "killed")
+    survived = sum(1 for s in results.values() if s == "survived")
+    other = len(results) - killed - survived
+    print(f"{killed} killed, {survived} survived, {other} not run")
+    return 0 if killed == len(results) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
