@@ -6,9 +6,9 @@ BUF_BUILD  := $(BUILD_DIR)/buffers
 BUF_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -CFLAGS -O1 -j 0
 BUF_PKG    := rtl/pkg/cpd_pkg.sv rtl/common/cpd_ram_sp.sv
 
-TESTS += test-chest
+TESTS += test-chest test-chest-accuracy
 
-.PHONY: test-chest chest-table
+.PHONY: test-chest test-chest-accuracy chest-table
 
 # -----------------------------------------------------------------------------
 # Generated table stays in step with its script
@@ -30,6 +30,10 @@ test-chest: chest-table
 	  > $(BUF_BUILD)/chest/build.log 2>&1 || { cat $(BUF_BUILD)/chest/build.log; exit 1; }
 	$(BUF_BUILD)/chest/obj/tb_chest +case=$(BUF_BUILD)/chest | tee $(BUF_BUILD)/chest/run.log
 	@grep -q "^PASS" $(BUF_BUILD)/chest/run.log
+
+# Slope and table error against the exact formula, limits as the chapter states
+test-chest-accuracy:
+	cd dv/unit/chest && $(PYTHON) chest_accuracy.py
 
 # -----------------------------------------------------------------------------
 # Count buffers, both buffer sizes

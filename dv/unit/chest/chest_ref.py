@@ -19,17 +19,24 @@ def log_units(value):
     return 64 * pos + round(64 * math.log2(1 + (2 * mant + 1) / 128))
 
 
+def slope_index(data_sum, guard_sum, m):
+    diff = data_sum - 4 * guard_sum
+    ratio_log = log_units(max(diff, 1)) - log_units(max(guard_sum, 1)) + 64 * (m + 2)
+    index = min(255, max(0, ((ratio_log + 4) >> 3) + 64))
+    return 0 if diff <= 0 else index
+
+
+def slope_value(index):
+    return min(4095, round(256 * math.log(1 + 2 ** ((index - 64) / 8))))
+
+
 def estimate(data_sum, guard_sum, m):
     order = 16 << m
     symbols = SYMBOLS[order]
     diff = data_sum - 4 * guard_sum
     x = max(diff, 1)
     y = max(guard_sum, 1)
-    ratio_log = log_units(x) - log_units(y) + 64 * (m + 2)
-    index = min(255, max(0, ((ratio_log + 4) >> 3) + 64))
-    if diff <= 0:
-        index = 0
-    slope = min(4095, round(256 * math.log(1 + 2 ** ((index - 64) / 8))))
+    slope = slope_value(slope_index(data_sum, guard_sum, m))
     table = [min(63, (k * slope + 32) >> 6) for k in range(16)]
     ns = min(65535, (x * round(2**27 / symbols) + 2**18) >> 19)
     nb = min(65535, (y * round(2**32 / (symbols * order)) + 2**17) >> 18)

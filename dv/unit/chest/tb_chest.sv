@@ -7,30 +7,30 @@ module tb_chest;
 
   localparam int EST_LAT = 9;
 
-  logic             clk;
-  logic             rst_n;
-  logic             srst;
-  beat_t            beat;
-  logic             cw_first;
-  logic             cw_last;
-  m_code_e          m_code;
-  logic             est_valid;
-  metric_table_t    metric;
-  logic [EST_W-1:0] est_ns;
-  logic [EST_W-1:0] est_nb;
+  logic                      clk;
+  logic                      rst_n;
+  logic                      srst;
+  beat_t                     beat;
+  logic                      cw_first;
+  logic                      cw_last;
+  m_code_e                   m_code;
+  logic                      est_valid;
+  metric_table_t             metric;
+  logic          [EST_W-1:0] est_ns;
+  logic          [EST_W-1:0] est_nb;
 
   cpd_chest u_dut (
-    .i_clk      (clk),
-    .i_rst_n    (rst_n),
-    .i_srst     (srst),
-    .i_beat     (beat),
-    .i_cw_first (cw_first),
-    .i_cw_last  (cw_last),
-    .i_m_code   (m_code),
-    .o_est_valid(est_valid),
-    .o_metric   (metric),
-    .o_ns       (est_ns),
-    .o_nb       (est_nb)
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_srst     (srst),
+      .i_beat     (beat),
+      .i_cw_first (cw_first),
+      .i_cw_last  (cw_last),
+      .i_m_code   (m_code),
+      .o_est_valid(est_valid),
+      .o_metric   (metric),
+      .o_ns       (est_ns),
+      .o_nb       (est_nb)
   );
 
   initial clk = 1'b0;
@@ -39,14 +39,14 @@ module tb_chest;
   // ---------------------------------------------------------------------------
   // Expected estimates
   // ---------------------------------------------------------------------------
-  int            errors;
-  int            checked;
-  int            expected_file;
-  int            last_cycles[$];
-  int            cycle;
-  metric_table_t exp_metric;
-  logic [15:0]   exp_ns;
-  logic [15:0]   exp_nb;
+  int                   errors;
+  int                   checked;
+  int                   expected_file;
+  int                   last_cycles   [$];
+  int                   cycle;
+  metric_table_t        exp_metric;
+  logic          [15:0] exp_ns;
+  logic          [15:0] exp_nb;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -57,8 +57,8 @@ module tb_chest;
         errors++;
       end else begin
         if (metric !== exp_metric || est_ns !== exp_ns || est_nb !== exp_nb) begin
-          $display("FAIL: estimate %0d metric %h ns %h nb %h, expected %h %h %h", checked,
-                   metric, est_ns, est_nb, exp_metric, exp_ns, exp_nb);
+          $display("FAIL: estimate %0d metric %h ns %h nb %h, expected %h %h %h", checked, metric,
+                   est_ns, est_nb, exp_metric, exp_ns, exp_nb);
           errors++;
         end
         if (last_cycles.size() == 0 || cycle - last_cycles[0] != EST_LAT) begin
@@ -81,12 +81,13 @@ module tb_chest;
     int          last;
     int          mode;
     int          sym_last;
-    logic [8:0]  guard;
+    logic [ 8:0] guard;
     logic [31:0] word;
     beat_file = $fopen({dir, "/beats.txt"}, "r");
     if (beat_file == 0) $fatal(1, "FAIL: no beat file");
-    while ($fscanf(beat_file, "%d %d %d %d %d %h %h\n", valid, first, last, mode, sym_last,
-                   guard, word) == 7) begin
+    while ($fscanf(
+        beat_file, "%d %d %d %d %d %h %h\n", valid, first, last, mode, sym_last, guard, word
+    ) == 7) begin
       beat.valid     <= valid[0];
       beat.count     <= word;
       beat.sym_first <= 1'b0;

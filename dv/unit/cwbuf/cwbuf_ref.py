@@ -257,6 +257,18 @@ class Scenario:
         free_cycle = None
         queue = []
         while cycle < horizon:
+            if cycle in self.stream.srst_at:
+                state = ["F"] * 4
+                alloc = desc_ptr = free_ptr = 0
+                held = None
+                queue = []
+                full_at = {}
+                for record in self.codewords:
+                    if record["first"] is not None and record["first"] <= cycle \
+                            and record["last"] >= cycle:
+                        record["dropped"] = True
+                cycle += 1
+                continue
             freeing = set()
             if held is not None and cycle == free_cycle:
                 freeing = {held["hb"]} | ({(held["hb"] + 1) % 4} if held["two"] else set())
@@ -427,6 +439,31 @@ def abort_scenario(max_m, seed):
     return scenario
 
 
+def same_cycle_scenario(max_m, seed, late):
+    scenario = Scenario("free_late" if late else "free_same", max_m, seed, density=0.9)
+    scenario.burst_with_payload(0, 2, 4)
+    first, fifth = scenario.codewords[0], scenario.codewords[4]
+    # Free of codeword 0 lands on the claim of codeword 4, or one cycle after it
+    scenario.settings["hold16"] = fifth["first"] - (first["last"] + EST_READY) - 1 + int(late)
+    return scenario
+
+
+def srst_scenario(max_m, seed):
+    scenario = Scenario("srst", max_m, seed, density=0.8)
+    scenario.burst_with_payload(0, 2, 1)
+    start = scenario.codewords[1]["first"] + 6000
+    end = scenario.codewords[1]["last"] + 1
+    for index in range(start, start + 4):
+        fields = scenario.stream.lines[index].split()
+        fields[-1] = "1"
+        scenario.stream.lines[index] = " ".join(fields)
+    scenario.stream.srst_at.update(range(start, start + 4))
+    scenario.events = [event for event in scenario.events if not start <= event[0] <= end]
+    scenario.burst_with_payload(0, 2, 0)
+    scenario.burst_with_payload(1, 1, 1)
+    return scenario
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -437,7 +474,8 @@ def main():
     scenarios = [header_scenario(args.max_m, 1)]
     scenarios += [fill_scenario(args.max_m, m, 10 + m) for m in modes]
     scenarios += [ring_scenario(args.max_m, 20), drop_scenario(args.max_m, 21),
-                  abort_scenario(args.max_m, 22)]
+                  abort_scenario(args.max_m, 22), same_cycle_scenario(args.max_m, 23, False),
+                  same_cycle_scenario(args.max_m, 23, True), srst_scenario(args.max_m, 24)]
     names = []
     for scenario in scenarios:
         if args.only and scenario.name != args.only:

@@ -20,96 +20,96 @@ module tb_cwbuf;
   // ---------------------------------------------------------------------------
   // Design
   // ---------------------------------------------------------------------------
-  logic                                srst;
-  beat_t                               beat;
-  logic                                fm_en;
-  mode_t                               fm_mode;
-  logic                                abort;
-  logic                                hdr_done;
-  logic                                hdr_ok;
-  logic                                hdr_corrected;
-  mode_t                               hdr_mode;
-  logic                                mode_valid;
-  mode_t                               mode;
-  logic                                cw_accept;
-  logic [BURST_NUM_W-1:0]              cw_burst_num;
-  logic [CW_COUNT_W-1:0]               cw_num;
-  logic                                drop;
-  logic [CW_COUNT_W-1:0]               drop_cw_num;
-  logic                                burst_done;
-  logic [CW_COUNT_W-1:0]               cw_index;
-  hb_state_e [HALF_BUFFERS-1:0]        hb_state;
-  logic [BURST_NUM_W-1:0]              burst_num;
-  logic                                desc_valid;
-  cw_desc_t                            desc;
-  logic                                desc_ready;
-  logic                                hb_free;
-  logic [ENGINES-1:0]                  rd_en;
-  logic [ENGINES-1:0][CB_ADDR_W-1:0]   rd_addr;
-  logic [ENGINES-1:0][CB_WORD_W-1:0]   rd_data;
-  beat_t                               est_beat;
-  logic                                est_first;
-  logic                                est_last;
-  m_code_e                             est_m_code;
-  logic                                est_valid;
-  metric_table_t                       est_metric;
-  logic [EST_W-1:0]                    est_ns;
-  logic [EST_W-1:0]                    est_nb;
+  logic                                            srst;
+  beat_t                                           beat;
+  logic                                            fm_en;
+  mode_t                                           fm_mode;
+  logic                                            abort;
+  logic                                            hdr_done;
+  logic                                            hdr_ok;
+  logic                                            hdr_corrected;
+  mode_t                                           hdr_mode;
+  logic                                            mode_valid;
+  mode_t                                           mode;
+  logic                                            cw_accept;
+  logic          [ BURST_NUM_W-1:0]                cw_burst_num;
+  logic          [  CW_COUNT_W-1:0]                cw_num;
+  logic                                            drop;
+  logic          [  CW_COUNT_W-1:0]                drop_cw_num;
+  logic                                            burst_done;
+  logic          [  CW_COUNT_W-1:0]                cw_index;
+  hb_state_e     [HALF_BUFFERS-1:0]                hb_state;
+  logic          [ BURST_NUM_W-1:0]                burst_num;
+  logic                                            desc_valid;
+  cw_desc_t                                        desc;
+  logic                                            desc_ready;
+  logic                                            hb_free;
+  logic          [     ENGINES-1:0]                rd_en;
+  logic          [     ENGINES-1:0][CB_ADDR_W-1:0] rd_addr;
+  logic          [     ENGINES-1:0][CB_WORD_W-1:0] rd_data;
+  beat_t                                           est_beat;
+  logic                                            est_first;
+  logic                                            est_last;
+  m_code_e                                         est_m_code;
+  logic                                            est_valid;
+  metric_table_t                                   est_metric;
+  logic          [       EST_W-1:0]                est_ns;
+  logic          [       EST_W-1:0]                est_nb;
 
   cpd_cwbuf #(
-    .MAX_M(MAX_M)
+      .MAX_M(MAX_M)
   ) u_cwbuf (
-    .i_clk          (clk),
-    .i_rst_n        (rst_n),
-    .i_srst         (srst),
-    .i_beat         (beat),
-    .i_fm_en        (fm_en),
-    .i_fm_mode      (fm_mode),
-    .i_abort        (abort),
-    .o_hdr_done     (hdr_done),
-    .o_hdr_ok       (hdr_ok),
-    .o_hdr_corrected(hdr_corrected),
-    .o_hdr_mode     (hdr_mode),
-    .o_mode_valid   (mode_valid),
-    .o_mode         (mode),
-    .o_cw_accept    (cw_accept),
-    .o_cw_burst_num (cw_burst_num),
-    .o_cw_num       (cw_num),
-    .o_drop         (drop),
-    .o_drop_cw_num  (drop_cw_num),
-    .o_burst_done   (burst_done),
-    .o_cw_index     (cw_index),
-    .o_hb_state     (hb_state),
-    .o_burst_num    (burst_num),
-    .o_desc_valid   (desc_valid),
-    .o_desc         (desc),
-    .i_desc_ready   (desc_ready),
-    .i_hb_free      (hb_free),
-    .i_cb_rd_en     (rd_en),
-    .i_cb_rd_addr   (rd_addr),
-    .o_cb_rd_data   (rd_data),
-    .o_est_beat     (est_beat),
-    .o_est_first    (est_first),
-    .o_est_last     (est_last),
-    .o_est_m_code   (est_m_code),
-    .i_est_valid    (est_valid),
-    .i_est_metric   (est_metric),
-    .i_est_ns       (est_ns),
-    .i_est_nb       (est_nb)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_srst         (srst),
+      .i_beat         (beat),
+      .i_fm_en        (fm_en),
+      .i_fm_mode      (fm_mode),
+      .i_abort        (abort),
+      .o_hdr_done     (hdr_done),
+      .o_hdr_ok       (hdr_ok),
+      .o_hdr_corrected(hdr_corrected),
+      .o_hdr_mode     (hdr_mode),
+      .o_mode_valid   (mode_valid),
+      .o_mode         (mode),
+      .o_cw_accept    (cw_accept),
+      .o_cw_burst_num (cw_burst_num),
+      .o_cw_num       (cw_num),
+      .o_drop         (drop),
+      .o_drop_cw_num  (drop_cw_num),
+      .o_burst_done   (burst_done),
+      .o_cw_index     (cw_index),
+      .o_hb_state     (hb_state),
+      .o_burst_num    (burst_num),
+      .o_desc_valid   (desc_valid),
+      .o_desc         (desc),
+      .i_desc_ready   (desc_ready),
+      .i_hb_free      (hb_free),
+      .i_cb_rd_en     (rd_en),
+      .i_cb_rd_addr   (rd_addr),
+      .o_cb_rd_data   (rd_data),
+      .o_est_beat     (est_beat),
+      .o_est_first    (est_first),
+      .o_est_last     (est_last),
+      .o_est_m_code   (est_m_code),
+      .i_est_valid    (est_valid),
+      .i_est_metric   (est_metric),
+      .i_est_ns       (est_ns),
+      .i_est_nb       (est_nb)
   );
 
   cpd_chest u_chest (
-    .i_clk      (clk),
-    .i_rst_n    (rst_n),
-    .i_srst     (srst),
-    .i_beat     (est_beat),
-    .i_cw_first (est_first),
-    .i_cw_last  (est_last),
-    .i_m_code   (est_m_code),
-    .o_est_valid(est_valid),
-    .o_metric   (est_metric),
-    .o_ns       (est_ns),
-    .o_nb       (est_nb)
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_srst     (srst),
+      .i_beat     (est_beat),
+      .i_cw_first (est_first),
+      .i_cw_last  (est_last),
+      .i_m_code   (est_m_code),
+      .o_est_valid(est_valid),
+      .o_metric   (est_metric),
+      .o_ns       (est_ns),
+      .o_nb       (est_nb)
   );
 
   // ---------------------------------------------------------------------------
@@ -151,39 +151,52 @@ module tb_cwbuf;
   // ---------------------------------------------------------------------------
   // Decoder model
   // ---------------------------------------------------------------------------
-  int                   stall_until;
-  int                   hold16;
-  int                   hold;
-  int                   expected_takes;
-  int                   takes;
-  int                   desc_file;
-  bit                   busy;
-  int                   free_at;
-  int                   words_left[ENGINES];
-  int                   next_word[ENGINES];
-  int                   seg_words[ENGINES];
-  logic [CB_WORD_W-1:0] exp_words[ENGINES*SEG_WORDS];
-  string                dir;
-  logic [ENGINES-1:0]   hist_en[2];
-  int                   hist_addr[2][ENGINES];
+  int                    stall_until;
+  int                    hold16;
+  int                    hold;
+  int                    expected_takes;
+  int                    takes;
+  int                    desc_file;
+  bit                    busy;
+  int                    free_at;
+  int                    words_left     [          ENGINES];
+  int                    next_word      [          ENGINES];
+  int                    seg_words      [          ENGINES];
+  logic  [CB_WORD_W-1:0] exp_words      [ENGINES*SEG_WORDS];
+  string                 dir;
+  logic  [  ENGINES-1:0] hist_en        [                2];
+  int                    hist_addr      [                2] [ENGINES];
 
   assign desc_ready = desc_valid && !busy && (cycle >= stall_until);
   assign hb_free    = busy && (cycle == free_at);
 
   task automatic take_descriptor();
-    int            hb;
-    int            two;
-    int            m_code;
-    int            rate;
-    logic [15:0]   burst;
-    logic [7:0]    cw;
-    metric_table_t metric;
-    logic [15:0]   ns;
-    logic [15:0]   nb;
-    int            even_words;
-    int            odd_words;
-    if ($fscanf(desc_file, "%d %d %d %d %h %h %h %h %h %d %d\n", hb, two, m_code, rate, burst,
-                cw, metric, ns, nb, even_words, odd_words) != 11) begin
+    int                   hb;
+    int                   two;
+    int                   m_code;
+    int                   rate;
+    logic          [15:0] burst;
+    logic          [ 7:0] cw;
+    metric_table_t        metric;
+    logic          [15:0] ns;
+    logic          [15:0] nb;
+    int                   even_words;
+    int                   odd_words;
+    if ($fscanf(
+            desc_file,
+            "%d %d %d %d %h %h %h %h %h %d %d\n",
+            hb,
+            two,
+            m_code,
+            rate,
+            burst,
+            cw,
+            metric,
+            ns,
+            nb,
+            even_words,
+            odd_words
+        ) != 11) begin
       $display("FAIL: cycle %0d descriptor %0d not expected", cycle, takes);
       errors++;
       return;
@@ -231,6 +244,10 @@ module tb_cwbuf;
         end
         busy = 1'b0;
       end
+      if (srst) begin
+        busy = 1'b0;
+        for (int engine = 0; engine < ENGINES; engine++) words_left[engine] = 0;
+      end
       if (desc_ready) take_descriptor();
 
       // Next requests
@@ -252,19 +269,19 @@ module tb_cwbuf;
   // Stimulus
   // ---------------------------------------------------------------------------
   initial begin
-    int          stim_file;
-    int          settings_file;
-    int          valid;
-    int          field;
-    int          sym_first;
-    int          sym_last;
-    logic [8:0]  guard;
-    logic [31:0] word;
-    int          abort_bit;
-    int          fm_bit;
-    logic [10:0] fm_word;
-    int          srst_bit;
-    string       leftover;
+    int           stim_file;
+    int           settings_file;
+    int           valid;
+    int           field;
+    int           sym_first;
+    int           sym_last;
+    logic  [ 8:0] guard;
+    logic  [31:0] word;
+    int           abort_bit;
+    int           fm_bit;
+    logic  [10:0] fm_word;
+    int           srst_bit;
+    string        leftover;
 
     errors      = 0;
     events_seen = 0;
@@ -293,8 +310,20 @@ module tb_cwbuf;
 
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
-    while ($fscanf(stim_file, "%d %d %d %d %h %h %d %d %h %d\n", valid, field, sym_first,
-                   sym_last, guard, word, abort_bit, fm_bit, fm_word, srst_bit) == 10) begin
+    while ($fscanf(
+        stim_file,
+        "%d %d %d %d %h %h %d %d %h %d\n",
+        valid,
+        field,
+        sym_first,
+        sym_last,
+        guard,
+        word,
+        abort_bit,
+        fm_bit,
+        fm_word,
+        srst_bit
+    ) == 10) begin
       beat.valid     <= valid[0];
       beat.field     <= field_e'(field[2:0]);
       beat.sym_first <= sym_first[0];
