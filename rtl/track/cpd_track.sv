@@ -111,7 +111,10 @@ module cpd_track
   // ---------------------------------------------------------------------------
   // Window update
   // ---------------------------------------------------------------------------
-  logic     [     NCO_W-1:0] step;
+  logic     [     NCO_W-1:0] sum_plain;
+  logic     [     NCO_W-1:0] sum_corr;
+  logic                      wrap_plain;
+  logic                      wrap_corr;
   logic     [     NCO_W-1:0] pos_sum;
   logic     [SLOT_IDX_W-1:0] sum_int;
   logic                      wrap;
@@ -119,11 +122,16 @@ module cpd_track
   logic     [    DONE_W-1:0] done_nxt;
   logic                      frame_acq;
 
+  // Both steps are added in parallel and the correction selects late,
+  // because the adder and the wrap compare fill most of the cycle.
   assign corr_pop = win_r.active && corr_valid && (corr_target == sym_tag_r);
-  assign step = corr_pop ? corr_step_apply : step_r;
-  assign pos_sum = win_r.pos + step;
+  assign sum_plain = win_r.pos + step_r;
+  assign sum_corr = win_r.pos + corr_step_apply;
+  assign wrap_plain = sum_plain[NCO_W-1:NCO_FRAC_W] >= win_r.sym_len;
+  assign wrap_corr = sum_corr[NCO_W-1:NCO_FRAC_W] >= win_r.sym_len;
+  assign pos_sum = corr_pop ? sum_corr : sum_plain;
+  assign wrap = corr_pop ? wrap_corr : wrap_plain;
   assign sum_int = pos_sum[NCO_W-1:NCO_FRAC_W];
-  assign wrap = sum_int >= win_r.sym_len;
   assign pos_nxt = wrap ? {sum_int - win_r.sym_len, pos_sum[NCO_FRAC_W-1:0]} : pos_sum;
   assign done_nxt = DONE_W'(sum_int - win_r.pos[NCO_W-1:NCO_FRAC_W]);
   assign frame_acq = i_acq_frame && !i_ft_en && win_r.active && from_acq_r && !frame_pend_r

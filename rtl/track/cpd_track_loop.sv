@@ -258,24 +258,47 @@ module cpd_track_loop
     end
   end
 
+  logic [FIFO_PTR_W-1:0] fifo_wr_nxt;
+  logic [FIFO_PTR_W-1:0] fifo_rd_nxt;
+  logic                  head_valid_r;
+  logic [ SYM_TAG_W-1:0] head_target_r;
+  logic [     NCO_W-1:0] head_apply_r;
+  logic [     NCO_W-1:0] head_after_r;
+  logic                  head_from_push;
+
+  assign fifo_wr_nxt    = fifo_wr_r + FIFO_PTR_W'(push_r);
+  assign fifo_rd_nxt    = fifo_rd_r + FIFO_PTR_W'(i_corr_pop);
+  assign head_from_push = fifo_rd_nxt == fifo_wr_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      fifo_wr_r <= '0;
-      fifo_rd_r <= '0;
+      fifo_wr_r    <= '0;
+      fifo_rd_r    <= '0;
+      head_valid_r <= 1'b0;
     end else begin
-      if (push_r) begin
-        fifo_wr_r <= fifo_wr_r + 1'b1;
-      end
-      if (i_corr_pop) begin
-        fifo_rd_r <= fifo_rd_r + 1'b1;
-      end
+      fifo_wr_r    <= fifo_wr_nxt;
+      fifo_rd_r    <= fifo_rd_nxt;
+      head_valid_r <= fifo_wr_nxt != fifo_rd_nxt;
     end
   end
 
-  assign o_corr_valid      = fifo_wr_r != fifo_rd_r;
-  assign o_corr_target     = fifo_target_r[fifo_rd_r[FIFO_PTR_W-2:0]];
-  assign o_corr_step_apply = fifo_apply_r[fifo_rd_r[FIFO_PTR_W-2:0]];
-  assign o_corr_step_after = fifo_after_r[fifo_rd_r[FIFO_PTR_W-2:0]];
+  // The head is kept in registers, so the NCO update starts from flops
+  always_ff @(posedge i_clk) begin
+    if (head_from_push) begin
+      head_target_r <= push_tag_r;
+      head_apply_r  <= step_apply;
+      head_after_r  <= step_after;
+    end else begin
+      head_target_r <= fifo_target_r[fifo_rd_nxt[FIFO_PTR_W-2:0]];
+      head_apply_r  <= fifo_apply_r[fifo_rd_nxt[FIFO_PTR_W-2:0]];
+      head_after_r  <= fifo_after_r[fifo_rd_nxt[FIFO_PTR_W-2:0]];
+    end
+  end
+
+  assign o_corr_valid      = head_valid_r;
+  assign o_corr_target     = head_target_r;
+  assign o_corr_step_apply = head_apply_r;
+  assign o_corr_step_after = head_after_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
