@@ -34,7 +34,8 @@ o_evt_count       4     Accepted events presented in the cycle
 o_win_err_count   4     Events dropped for a wrong window number
 ================= ===== ======================================================
 
-Both are zero while the soft reset is set, because events are then ignored.
+Events presented while the soft reset is set are neither counted nor
+assigned.
 
 NCO
 ---
@@ -266,12 +267,40 @@ i_los_syms, at symbol n, the frame ends at the start of symbol n + 4. Beats
 of symbols up to n + 3 are emitted, and o_los is asserted in the cycle after
 the last one has left cpd_ingest.
 
-Loss of signal is declared only when the gap after the last received symbol
-is at least i_los_syms·1.25·M slots, so that the dark run ends before the
-next burst's photons arrive. With the default of 24 symbols this is 480
+Loss of signal needs a gap of at least i_los_syms·1.25·M slots after the
+last received symbol, so that the dark run ends before the next burst's
+photons arrive. With the default of 24 symbols this is 480
 slots at M=16. A shorter gap, such as the 256 slots between bursts in the
 sustained test, is handled by the next burst's start instead: the armed
 forced start time, or the new preamble found by cpd_acq.
+
+Unit signals
+------------
+
+cpd_track describes every window to cpd_ingest before the window's events
+are assigned, and cpd_ingest returns the completed data slots to the loop.
+These signals are internal to the block and are listed below.
+
+================= ======================= =====================================
+Signal            Direction               Content
+================= ======================= =====================================
+o_nco             cpd_track to cpd_ingest Window descriptor: running, flush,
+                                          end of frame, Φ, L, M, beats on, field,
+                                          and M, beats on and field of the
+                                          symbol that starts in the window
+o_nco_done        cpd_track to cpd_ingest Slots completed by the previous
+                                          window, 7 to 9, zero when stopped
+o_slot_valid      cpd_ingest to cpd_track Completed data slot, up to 9 a cycle
+o_slot_count      cpd_ingest to cpd_track Count of the slot
+o_slot_tsum       cpd_ingest to cpd_track Timing sum of the slot
+o_slot_last       cpd_ingest to cpd_track Last data slot of its symbol
+o_slot_field      cpd_ingest to cpd_track Field of the slot's symbol
+o_frame_end       cpd_ingest to cpd_track Last beat of an ended frame has left
+================= ======================= =====================================
+
+cpd_ingest takes the window number as i_win_num, the low 13 bits of the time
+base. A load of the NCO sets the flush flag of the first window, which
+empties every cpd_ingest stage behind the lane stage.
 
 Resets
 ------
