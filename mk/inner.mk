@@ -3,7 +3,7 @@
 # =============================================================================
 
 INNER_BUILD  := $(BUILD_DIR)/inner
-INNER_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1 -j 0
+INNER_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O0 -j 0
 INNER_RTL    := rtl/pkg/cpd_pkg.sv rtl/common/cpd_maxstar.sv rtl/common/cpd_ram_1r1w.sv \
                 $(shell cat rtl/inner/inner.f)
 INNER_DUMP   := PYTHONPATH=dv/model $(PYTHON) dv/model/dump_dec_case.py case \
@@ -37,7 +37,7 @@ $(INNER_BUILD)/tb/cpd_inner_tb: $(INNER_RTL) dv/unit/inner/cpd_inner_tb.sv
 test-inner: inner-cases $(INNER_BUILD)/tb/cpd_inner_tb
 	@fail=0; for c in $(INNER_CASES); do \
 	  name=$${c%%:*}; \
-	  $(INNER_BUILD)/tb/cpd_inner_tb +case=$(INNER_BUILD)/cases/$$name +verilator+rand+reset+2 \
+	  $(INNER_BUILD)/tb/cpd_inner_tb +case=$(INNER_BUILD)/cases/$$name +verilator+rand+reset+2 +srst_at=200 \
 	    > $(INNER_BUILD)/$$name.log 2>&1; \
 	  grep -E "^(INFO|PASS|FAIL|ERROR)" $(INNER_BUILD)/$$name.log | grep -v "image matches"; \
 	  grep -q "^PASS" $(INNER_BUILD)/$$name.log || fail=1; \

@@ -181,17 +181,30 @@ module cpd_inner_engine
   // ---------------------------------------------------------------------------
   // Prior reads
   // ---------------------------------------------------------------------------
-  llr_pos_t fwd_pos_r;
-  llr_pos_t fwd_pos_d [FWD_IN+1];
-  logic     read_low;
-  logic     read_high;
+  llr_pos_t             fwd_pos_r;
+  llr_pos_t             fwd_pos_nxt;
+  llr_pos_t             fwd_pos_d   [FWD_IN+1];
+  llr_req_t [PORTS-1:0] low_req_r;
+  llr_req_t [PORTS-1:0] high_req_r;
+  logic                 read_low;
+  logic                 read_high;
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
+    fwd_pos_nxt = fwd_pos_r;
     if (i_clear) begin
-      fwd_pos_r.row  <= '0;
-      fwd_pos_r.lane <= (ODD_ENGINE && i_m_code == M_16) ? LANE_W'(2) : '0;
+      fwd_pos_nxt.row  = '0;
+      fwd_pos_nxt.lane = (ODD_ENGINE && i_m_code == M_16) ? LANE_W'(2) : '0;
     end else if (fwd_tok[0].valid && fwd_tok[0].last) begin
-      fwd_pos_r <= pos_add(fwd_pos_r, sym_bits_m);
+      fwd_pos_nxt = pos_add(fwd_pos_r, sym_bits_m);
+    end
+  end
+
+  // Requests of the next step are formed a cycle ahead
+  always_ff @(posedge i_clk) begin
+    fwd_pos_r <= fwd_pos_nxt;
+    for (int p = 0; p < PORTS; p++) begin
+      low_req_r[p]  <= pos_req(1'b1, pos_add(fwd_pos_nxt, 3'(p)));
+      high_req_r[p] <= pos_req(1'b1, pos_add(fwd_pos_nxt, 3'(p + PORTS)));
     end
   end
 
@@ -209,10 +222,10 @@ module cpd_inner_engine
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
       if (read_low) begin
-        o_rd_req[p] = pos_req(1'b1, pos_add(fwd_pos_r, 3'(p)));
+        o_rd_req[p] = low_req_r[p];
       end else begin
-        o_rd_req[p] =
-            pos_req(read_high && (p + 4 < int'(sym_bits_m)), pos_add(fwd_pos_r, 3'(p + 4)));
+        o_rd_req[p]    = high_req_r[p];
+        o_rd_req[p].en = read_high && (p + PORTS < int'(sym_bits_m));
       end
     end
   end
@@ -367,7 +380,8 @@ module cpd_inner_engine
   esum_t  [            1:0][1:0] bwd_e;
   sm_t                           beta_in;
   sm_t                           beta_out;
-  sm_t                           beta_init;
+  sm_t                           beta_init_r;
+  logic   [   WINDOW_W-1:0]      init_win;
   sm_t                           bound_r      [WINS_MAX];
   sm_t                           beta_first_r;
   logic                          beta_step;
@@ -388,14 +402,16 @@ module cpd_inner_engine
   assign bwd_win   = bwd_tok[BWD_REC].step[STEP_W-1:5];
   assign beta_step = bwd_tok[BWD_REC].valid && bwd_tok[BWD_REC].last;
 
-  // Start of each window from the previous phase
-  always_comb begin
+  // Start of each window from the previous phase, picked a cycle ahead
+  assign init_win  = bwd_tok[BWD_REC-1].step[STEP_W-1:5];
+
+  always_ff @(posedge i_clk) begin
     if (i_first_iter) begin
-      beta_init = '0;
-    end else if (bwd_win == last_win_m) begin
-      beta_init = LAST_ENGINE ? '0 : i_beta_next;
+      beta_init_r <= '0;
+    end else if (init_win == last_win_m) begin
+      beta_init_r <= LAST_ENGINE ? '0 : i_beta_next;
     end else begin
-      beta_init = bound_r[bwd_win+1'b1];
+      beta_init_r <= bound_r[init_win+1'b1];
     end
   end
 
@@ -407,7 +423,7 @@ module cpd_inner_engine
       .i_cross     ({bwd_gamma[1][1], bwd_gamma[0][1]}),
       .i_step      (beta_step),
       .i_use_init  (bwd_top[BWD_REC]),
-      .i_init      (beta_init),
+      .i_init      (beta_init_r),
       .o_metric_in (beta_in),
       .o_metric_out(beta_out)
   );
@@ -431,6 +447,7 @@ module cpd_inner_engine
   esum_t    [            1:0][1:0] e_r       [ X_DELAY];
   logic     [       WB_W-1:0]      wb_d      [WB_DELAY];
   sym_llr_t                        out_llr;
+  llr_pos_t                        ext_pos;
   llr_pos_t                        out_pos;
   logic                            ext_valid;
   logic                            ext_tail;
@@ -450,6 +467,7 @@ module cpd_inner_engine
   end
 
   assign out_llr = wb_d[EXT_LLR-BWD_IN-1][WB_W-1-:SYM_BITS_MAX*LLR_W];
+  assign ext_pos = wb_d[EXT_OUT-BWD_IN-2][LLR_ROW_W+LANE_W-1:0];
   assign out_pos = wb_d[EXT_OUT-BWD_IN-1][LLR_ROW_W+LANE_W-1:0];
 
   cpd_inner_ext u_ext (
@@ -470,11 +488,12 @@ module cpd_inner_engine
   // ---------------------------------------------------------------------------
   // Extrinsic writes: bits 0 to 3, then bits 4 and up a cycle later
   // ---------------------------------------------------------------------------
-  logic     write_low;
-  logic     write_high_r;
-  logic     tail_high_r;
-  llr_pos_t high_pos_r;
-  llr_t     high_ext_r   [SYM_BITS_MAX-PORTS];
+  logic                 write_low;
+  logic                 write_high_r;
+  logic                 tail_high_r;
+  llr_req_t [PORTS-1:0] low_wr_req_r;
+  llr_req_t [PORTS-1:0] high_wr_req_r;
+  llr_t                 high_ext_r    [SYM_BITS_MAX-PORTS];
 
   assign write_low = ext_valid;
 
@@ -489,7 +508,10 @@ module cpd_inner_engine
   end
 
   always_ff @(posedge i_clk) begin
-    high_pos_r <= pos_add(out_pos, 3'(PORTS));
+    for (int p = 0; p < PORTS; p++) begin
+      low_wr_req_r[p]  <= pos_req(1'b1, pos_add(ext_pos, 3'(p)));
+      high_wr_req_r[p] <= pos_req(1'b1, pos_add(out_pos, 3'(p + PORTS)));
+    end
     for (int k = 0; k < SYM_BITS_MAX - PORTS; k++) begin
       high_ext_r[k] <= ext[PORTS+k];
     end
@@ -498,11 +520,13 @@ module cpd_inner_engine
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
       if (write_high_r) begin
-        o_wr_req[p]  = pos_req(p + PORTS < int'(sym_bits_m), pos_add(high_pos_r, 3'(p)));
-        o_wr_data[p] = (p < SYM_BITS_MAX - PORTS) ? high_ext_r[p] : '0;
+        o_wr_req[p]    = high_wr_req_r[p];
+        o_wr_req[p].en = (p + PORTS < int'(sym_bits_m));
+        o_wr_data[p]   = (p < SYM_BITS_MAX - PORTS) ? high_ext_r[p] : '0;
       end else begin
-        o_wr_req[p]  = pos_req(write_low, pos_add(out_pos, 3'(p)));
-        o_wr_data[p] = ext[p];
+        o_wr_req[p]    = low_wr_req_r[p];
+        o_wr_req[p].en = write_low;
+        o_wr_data[p]   = ext[p];
       end
     end
   end

@@ -49,24 +49,33 @@ module cpd_inner_recur
   // ---------------------------------------------------------------------------
   // Recursion
   // ---------------------------------------------------------------------------
-  sm_t                      metric_r;
-  sm_t                      metric_in;
-  logic signed [LOOP_W-1:0] gap        [2];
-  logic        [LOOP_W-1:0] gap_abs    [2];
-  logic        [       1:0] corr       [2];
+  sm_t metric_r;
+  sm_t metric_in;
+  logic signed [LOOP_W-1:0] gap[2];
+  logic [1:0] corr[2];
+  logic [1:0] signs;
   logic signed [LOOP_W-1:0] pick;
-  logic signed [  LOOP_W:0] metric_sum;
+  logic signed [LOOP_W:0] metric_sum;
+
+  // Correction straight from the signed gap, with no negation
+  function automatic logic [1:0] gap_corr(input logic signed [LOOP_W-1:0] value);
+    if (value[LOOP_W-1:3] == '0) begin
+      return maxstar_corr(16'(value[2:0]));
+    end
+    if (value[LOOP_W-1:3] == '1 && value[2:0] != '0) begin
+      return maxstar_corr(16'(4'd8 - {1'b0, value[2:0]}));
+    end
+    return 2'd0;
+  endfunction
 
   always_comb begin
     metric_in = i_use_init ? i_init : metric_r;
     for (int e = 0; e < 2; e++) begin
-      gap[e]     = LOOP_W'(split_r[e]) - LOOP_W'(metric_in);
-      gap_abs[e] = gap[e][LOOP_W-1] ? -gap[e] : gap[e];
-      corr[e]    = maxstar_corr(16'(gap_abs[e]));
+      gap[e]  = LOOP_W'(split_r[e]) - LOOP_W'(metric_in);
+      corr[e] = gap_corr(gap[e]);
     end
-    case ({
-      gap[1][LOOP_W-1], gap[0][LOOP_W-1]
-    })
+    signs = {gap[1][LOOP_W-1], gap[0][LOOP_W-1]};
+    case (signs)
       2'b00:   pick = LOOP_W'(direct_r);
       2'b01:   pick = LOOP_W'(up_r) - LOOP_W'(metric_in);
       2'b10:   pick = LOOP_W'(down_r) + LOOP_W'(metric_in);

@@ -19,6 +19,7 @@ module cpd_inner_tb
 
   logic clk;
   logic rst_n;
+  logic srst;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -47,7 +48,7 @@ module cpd_inner_tb
   ) u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
-      .i_srst       (1'b0),
+      .i_srst       (srst),
       .i_start      (start),
       .i_m_code     (m_code),
       .i_first_iter (first_iter),
@@ -72,9 +73,9 @@ module cpd_inner_tb
   logic [ENGINES-1:0][CB_WORD_W-1:0] cb_pipe[CB_RD_LAT];
   int errors;
 
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     for (int e = 0; e < ENGINES; e++) begin
-      if (cb_rd_en[e]) begin
+      if (rst_n && cb_rd_en[e]) begin
         if (int'(cb_rd_addr[e]) >= BANK_WORDS) begin
           $display("ERROR count read out of range: engine %0d word %0d", e, cb_rd_addr[e]);
           errors++;
@@ -96,6 +97,8 @@ module cpd_inner_tb
   // ---------------------------------------------------------------------------
   // LLR memory model, one read and one write port per bank and lane
   // ---------------------------------------------------------------------------
+  // Requests are ignored in reset, because the registers behind them are
+  // cleared only at the first clock edge.
   logic [LLR_W-1:0] llr_mem[LLR_ENTRIES];
   logic [LLR_BANKS-1:0][LLR_LANES-1:0][LLR_W-1:0] llr_pipe[LLR_RD_LAT];
   int read_count[LLR_ENTRIES];
@@ -105,11 +108,11 @@ module cpd_inner_tb
     return bank * SEG_BITS + row * LLR_LANES + lane;
   endfunction
 
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     for (int bank = 0; bank < LLR_BANKS; bank++) begin
       for (int lane = 0; lane < LLR_LANES; lane++) begin
         llr_pipe[0][bank][lane] <= 'x;
-        if (llr_rd_en[bank][lane]) begin
+        if (rst_n && llr_rd_en[bank][lane]) begin
           if (int'(llr_rd_row[bank][lane]) >= LLR_ROWS) begin
             $display("ERROR LLR read row %0d out of range, bank %0d lane %0d",
                      llr_rd_row[bank][lane], bank, lane);
@@ -121,7 +124,7 @@ module cpd_inner_tb
             read_count[address_of(bank, lane, int'(llr_rd_row[bank][lane]))]++;
           end
         end
-        if (llr_wr_en[bank][lane]) begin
+        if (rst_n && llr_wr_en[bank][lane]) begin
           if (int'(llr_wr_row[bank][lane]) >= LLR_ROWS) begin
             $display("ERROR LLR write row %0d out of range, bank %0d lane %0d",
                      llr_wr_row[bank][lane], bank, lane);
@@ -147,6 +150,7 @@ module cpd_inner_tb
   // ---------------------------------------------------------------------------
   string             case_dir;
   int                iterations;
+  int                srst_delay;
   int                m_value;
   logic  [LLR_W-1:0] expected   [LLR_ENTRIES];
   logic  [MET_W-1:0] metric_file[MET_ENTRIES];
@@ -190,7 +194,7 @@ module cpd_inner_tb
   // ---------------------------------------------------------------------------
   // One inner phase
   // ---------------------------------------------------------------------------
-  task automatic run_phase(input int iteration);
+  task automatic run_phase(input int iteration, input logic immediate);
     int    cycles;
     int    mismatches;
     int    late_writes;
@@ -213,7 +217,7 @@ module cpd_inner_tb
       write_count[a] = 0;
     end
 
-    @(negedge clk);
+    if (!immediate) @(negedge clk);
     start      = 1'b1;
     first_iter = (iteration == 1);
     @(negedge clk);
@@ -273,10 +277,33 @@ module cpd_inner_tb
   endtask
 
   // ---------------------------------------------------------------------------
+  // Soft reset in mid-phase
+  // ---------------------------------------------------------------------------
+  task automatic interrupt_phase(input int delay);
+    foreach (llr_mem[a]) llr_mem[a] = LLR_W'($urandom);
+    @(negedge clk);
+    start      = 1'b1;
+    first_iter = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+    repeat (delay) @(negedge clk);
+    srst = 1'b1;
+    @(negedge clk);
+    srst = 1'b0;
+    if (busy || done || |cb_rd_en || |llr_rd_en || |llr_wr_en) begin
+      $display("ERROR soft reset after %0d cycles: busy %0b, requests still active", delay, busy);
+      errors++;
+    end else begin
+      $display("INFO soft reset after %0d cycles: idle", delay);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
     errors     = 0;
+    srst       = 1'b0;
     start      = 1'b0;
     first_iter = 1'b0;
     m_code     = M_16;
@@ -297,8 +324,15 @@ module cpd_inner_tb
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
-    for (int iteration = 1; iteration <= iterations; iteration++) begin
-      run_phase(iteration);
+    // The phase after a soft reset starts in the first cycle out of it
+    if ($value$plusargs("srst_at=%d", srst_delay)) begin
+      interrupt_phase(srst_delay);
+      run_phase(1, 1'b1);
+    end else begin
+      run_phase(1, 1'b0);
+    end
+    for (int iteration = 2; iteration <= iterations; iteration++) begin
+      run_phase(iteration, 1'b0);
     end
 
     if (errors == 0) begin
