@@ -114,7 +114,7 @@ def generate(bursts, link, rng, first_tick, tail_slots=256, lead_slots=0):
     signal_time = starts[owner] + offset * length
 
     # background over the whole span, gaps included
-    span_start = max(starts[0], 0.0)
+    span_start = 0.0
     span_end = starts[-1]
     rate = link.nb / TICKS_PER_SLOT
     count = stats.poisson.rvs(rate * (span_end - span_start), random_state=rng)

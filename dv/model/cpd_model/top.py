@@ -552,9 +552,12 @@ class Scenario:
             else:
                 self.log.append(f"record burst {record.burst_num} type {record.rec_type}"
                                 f" cw {record.cw_num}")
-        truth = {"slot_phase": photon.slot_phase(stream, np.arange(0, stream.total_cycles, 64)),
+        truth = {"slot_phase": photon.slot_phase(stream, np.arange(stream.total_cycles)),
                  "burst_first": np.array(stream.burst_first),
                  "last_slot_cycle": np.array([getattr(cw, "truth_last", -1) for cw in codewords])}
+        for number, (_, _, users) in enumerate(sent):
+            for index, user in enumerate(users):
+                truth[f"data_b{number}_c{index}"] = np.packbits(user)
         stats = {
             "accepted": sum(1 for cw in codewords if cw.accepted),
             "dropped": sum(frames[b].mode[2] - n for (kind, b, n) in
