@@ -9,7 +9,7 @@ RXF_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno
 RXF_SRC    := rtl/pkg/cpd_pkg.sv $(shell cat rtl/ingest/ingest.f rtl/track/track.f) \
               dv/unit/rxfront/cpd_rxfront_tb.sv
 RXF_CASES  := basic wrap ppm_pos ppm_neg m32 m64 m128 full winerr sat mode64 nomode los pullin \
-              restart srst acq
+              restart srst rst acq
 
 TESTS += $(addprefix test-rxfront-,$(RXF_CASES))
 

@@ -16,6 +16,7 @@ module cpd_rxfront_tb;
   localparam int CTL_SRST = 8;
   localparam int CTL_PRESET = 16;
   localparam int CTL_FRAME = 32;
+  localparam int CTL_RST = 64;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and time base
@@ -355,6 +356,7 @@ module cpd_rxfront_tb;
       srst       = (ctl & CTL_SRST) != 0;
       acq_preset = (ctl & CTL_PRESET) != 0;
       acq_frame  = (ctl & CTL_FRAME) != 0;
+      rst_n      = (ctl & CTL_RST) == 0;
       @(posedge clk);
       #0.5;
     end

@@ -38,6 +38,7 @@ CTL_STOP = 4
 CTL_SRST = 8
 CTL_PRESET = 16
 CTL_FRAME = 32
+CTL_RST = 64
 
 # Beats whose last slot completed this many windows before the end must be out
 LATENCY_WINDOWS = 12
@@ -211,9 +212,17 @@ def reference(cfg, cycles, base=0):
     evt = 0
     err = 0
     cutoffs = []
+    counted = []
     for t, cyc in enumerate(cycles):
         ctl = cyc["ctl"]
-        if ctl & CTL_SRST:
+        counted.append((0, 0))
+        if ctl & CTL_RST:
+            # The event counters lose the two cycles still in their pipeline
+            for back in (1, 2):
+                evt -= counted[t - back][0]
+                err -= counted[t - back][1]
+                counted[t - back] = (0, 0)
+        if ctl & (CTL_SRST | CTL_RST):
             if frame is not None and frame.active:
                 frame.active = False
                 cutoffs.append((frame, t))
@@ -250,8 +259,10 @@ def reference(cfg, cycles, base=0):
                 continue
             if (ts >> 7) != (t + base) % WIN_MOD:
                 err += 1
+                counted[t] = (counted[t][0], counted[t][1] + 1)
                 continue
             evt += 1
+            counted[t] = (counted[t][0] + 1, counted[t][1])
             ticks.append(ts & 127)
         if frame is not None and frame.active:
             frame.window(t, ticks)
@@ -384,6 +395,7 @@ CASES = {
                    ns=4.0, tail=-100, need="pullin"),
     "restart": dict(payload_syms=60, extra=["restart"], need="restart"),
     "srst": dict(payload_syms=60, extra=["srst"], need="srst"),
+    "rst": dict(payload_syms=60, extra=["rst"], wrong_win=0.05, need="rst"),
     "acq": dict(ft_en=0, pre_syms=60, t_header=25000, eps_ppm=-30.0, rate_ppm=-25.0,
                 need="acq"),
 }
@@ -396,7 +408,7 @@ def make_case(name, overrides=None):
     rng = np.random.default_rng(p["seed"] + sum(map(ord, name)))
     length = p["mode_m"] + p["mode_m"] // 4
     burst_slots = (HEADER_SYMS + PAD_SYMS) * FRAME_L + p["payload_syms"] * length
-    second = "restart" in p["extra"] or "srst" in p["extra"]
+    second = any(x in p["extra"] for x in ("restart", "srst", "rst"))
     second_header = p["t_header"] + burst_slots * TICKS_PER_SLOT + 237
     last_header = second_header if second else p["t_header"]
     p["cycles"] = last_header // TICKS_PER_WIN + burst_slots // 8 + p["tail"]
@@ -430,10 +442,10 @@ def make_case(name, overrides=None):
 
     # Second burst, started while the first frame still runs
     if second:
-        if "srst" in p["extra"]:
-            srst_at = second_header // TICKS_PER_WIN - 300
-            for c in range(srst_at, srst_at + 3):
-                cycles[c]["ctl"] |= CTL_SRST
+        if "srst" in p["extra"] or "rst" in p["extra"]:
+            reset_at = second_header // TICKS_PER_WIN - 300
+            for c in range(reset_at, reset_at + 3):
+                cycles[c]["ctl"] |= CTL_SRST if "srst" in p["extra"] else CTL_RST
         s2, ph2 = forced_start(p, second_header, rate)
         arm(s2 - 20, rate, ph2, s2)
         give_mode(s2, second_header)
@@ -496,7 +508,7 @@ def check_needs(name, p, cycles, result):
         syncs = fr.header_sym
         return (syncs is not None and fr.starts == 1 and fr.sym > syncs + HEADER_SYMS + PAD_SYMS
                 and 45 <= syncs <= 51), f"{syncs} sync symbols before the header"
-    if need in ("restart", "srst"):
+    if need in ("restart", "srst", "rst"):
         return len(frames) == 2 and frames[1].sym > HEADER_SYMS + PAD_SYMS, "second frame runs"
     return True, "no corner"
 
