@@ -208,7 +208,7 @@ Error
 ^^^^^
 
 For every symbol of fields Sync, Header and Payload, the pulse slot is the
-data slot with the highest count, the lowest slot on a tie. The error e of
+data slot with the highest saturated count, the lowest slot on a tie. The error e of
 the symbol is the timing sum of the pulse slot, and is zero for a symbol with
 no event in its data slots. Pad symbols update nothing.
 
@@ -269,8 +269,7 @@ the last one has left cpd_ingest.
 
 Loss of signal needs a gap of at least i_los_syms·1.25·M slots after the
 last received symbol, so that the dark run ends before the next burst's
-photons arrive. With the default of 24 symbols this is 480
-slots at M=16. A shorter gap, such as the 256 slots between bursts in the
+photons arrive. With the default of 24 symbols this is 480 slots at M=16. A shorter gap, such as the 256 slots between bursts in the
 sustained test, is handled by the next burst's start instead: the armed
 forced start time, or the new preamble found by cpd_acq.
 
@@ -284,10 +283,11 @@ These signals are internal to the block and are listed below.
 ================= ======================= =====================================
 Signal            Direction               Content
 ================= ======================= =====================================
-o_nco             cpd_track to cpd_ingest Window descriptor: running, flush,
-                                          end of frame, Φ, L, M, beats on, field,
-                                          and M, beats on and field of the
-                                          symbol that starts in the window
+o_nco             cpd_track to cpd_ingest Window descriptor with the running,
+                                          flush and end flags, Φ, L, M, beat
+                                          enable and field, and the M, beat
+                                          enable and field of the symbol that
+                                          starts in the window
 o_nco_done        cpd_track to cpd_ingest Slots completed by the previous
                                           window, 7 to 9, zero when stopped
 o_slot_valid      cpd_ingest to cpd_track Completed data slot, up to 9 a cycle

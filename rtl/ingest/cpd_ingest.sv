@@ -73,8 +73,8 @@ module cpd_ingest
   logic [LANE_CNT_W-1:0]                  ok_count;
   logic [LANE_CNT_W-1:0]                  err_count;
 
-  // Only the top fraction bits matter: the tick adds 2^20 a step, so the low
-  // 19 bits of the position never carry into the slot or the timing value.
+  // Only position bits 23 to 19 are needed. The tick adds 2^20 a step, so
+  // the lower bits never carry into the slot or the timing value.
   always_comb begin
     ok_count  = '0;
     err_count = '0;

@@ -17,7 +17,7 @@ package cpd_ingest_pkg;
   localparam int SYM_TAG_W = 4;
   localparam int LOOP_DELAY = 4;
 
-  // Slots reached by one window: up to 9 complete, one more can be open
+  // Up to 9 slots complete in one window
   localparam int WIN_SLOTS = 9;
   localparam int DONE_W = 4;
 
