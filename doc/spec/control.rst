@@ -54,8 +54,11 @@ received.
 Codeword acceptance and drops
 -----------------------------
 
-A codeword is accepted when its half-buffers have filled completely and its
-channel estimate is complete. When a codeword's first symbol arrives and
+A codeword is accepted when its half-buffers have filled completely, in the
+cycle after its last beat. It is offered to the decoder once its channel
+estimate is complete. An early end of the burst in the cycle of an
+acceptance comes after it, so the codeword's record precedes the truncated
+record. When a codeword's first symbol arrives and
 the half-buffers it needs are not free, that codeword and the rest of its
 burst are dropped and a dropped record is queued. When this happens at the
 burst's first codeword the whole burst is dropped. The input never stalls.
