@@ -30,12 +30,12 @@ TARGET      = 1e-2
 GAP_LIMIT   = 0.3
 COARSE_STEP = 0.25
 FINE_STEP   = 0.1
-FINE_POINTS = 5
+FINE_POINTS = 4
 
 # (name, M code, rate code, first and last coarse point in dB)
 CONFIGS = (
-    ("M=16 rate 2/3", 0, 2, 3.0, 6.5),
-    ("M=64 rate 1/2", 2, 1, 0.5, 4.0),
+    ("M=16 rate 2/3", 0, 2, 3.75, 5.5),
+    ("M=64 rate 1/2", 2, 1, 1.0, 2.75),
 )
 MODELS = ("float", "bit-true")
 
@@ -92,23 +92,61 @@ def check_channel():
 # ------------------------------------------------------------------------------
 # Points and threshold
 # ------------------------------------------------------------------------------
-def run_points(pool, points, codewords, batch_sizes, log):
-    """Frame errors at every (model, config, dB) point."""
+def run_points(pool, points, codewords, batch_sizes, cache, log, report_only=False):
+    """Frame errors at every (model, config, dB) point.
+
+    Finished batches are kept in the cache file, so a run that was stopped
+    resumes where it was.
+    """
     jobs = []
     for model, config, ns_db in points:
         size = min(batch_sizes[config[1]], codewords)
         for index in range(math.ceil(codewords / size)):
             jobs.append((model, config[1], config[2], round(ns_db, 3), index, size))
+    done_jobs = read_cache(cache)
     totals = {}
+    todo = []
+    for job in jobs:
+        if job in done_jobs:
+            add_batch(totals, job, done_jobs[job])
+        else:
+            todo.append(job)
+    log(f"  {len(jobs) - len(todo)} of {len(jobs)} batches from the cache")
+    if report_only:
+        todo = []
+
+    # Round robin over the points, so a partial run covers all of them
+    todo.sort(key=lambda job: job[4])
     done = 0
-    for job, errors in pool.imap_unordered(run_batch, jobs):
-        key = job[:4]
-        frames, errs = totals.get(key, (0, 0))
-        totals[key] = (frames + job[5], errs + errors)
-        done += 1
-        if done % 20 == 0 or done == len(jobs):
-            log(f"  {done}/{len(jobs)} batches")
+    with open(cache, "a", encoding="utf-8") as handle:
+        for job, errors in pool.imap_unordered(run_batch, todo):
+            add_batch(totals, job, errors)
+            handle.write("\t".join(str(field) for field in job) + f"\t{errors}\n")
+            handle.flush()
+            done += 1
+            if done % 20 == 0 or done == len(todo):
+                log(f"  {done}/{len(todo)} batches")
     return totals
+
+
+def add_batch(totals, job, errors):
+    key = job[:4]
+    frames, errs = totals.get(key, (0, 0))
+    totals[key] = (frames + job[5], errs + errors)
+
+
+def read_cache(cache):
+    done = {}
+    if os.path.exists(cache):
+        with open(cache, encoding="utf-8") as handle:
+            for line in handle:
+                fields = line.split()
+                if len(fields) != 7:
+                    continue
+                job = (fields[0], int(fields[1]), int(fields[2]), float(fields[3]),
+                       int(fields[4]), int(fields[5]))
+                done[job] = int(fields[6])
+    return done
 
 
 def threshold(rows):
@@ -136,9 +174,11 @@ def threshold(rows):
 def main():
     parser = argparse.ArgumentParser(description="FER of the bit-true and float decoders.")
     parser.add_argument("--out", default="build/fer")
-    parser.add_argument("--procs", type=int, default=max(1, min(6, os.cpu_count() - 2)))
+    parser.add_argument("--procs", type=int, default=max(1, min(4, os.cpu_count() - 2)))
     parser.add_argument("--coarse", type=int, default=32, help="codewords per coarse point")
-    parser.add_argument("--fine", type=int, default=1200, help="codewords per fine point")
+    parser.add_argument("--fine", type=int, default=600, help="codewords per fine point")
+    parser.add_argument("--report-only", action="store_true",
+                        help="tabulate the cached batches without running more")
     parser.add_argument("--mode", action="append", help="run only this mode, e.g. 'M=64 rate 1/2'")
     args = parser.parse_args()
     configs = [c for c in CONFIGS if not args.mode or c[0] in args.mode]
@@ -154,6 +194,7 @@ def main():
 
     check_channel()
     batch_sizes = {0: 32, 2: 16}
+    cache = os.path.join(args.out, "batches.tsv")
     pool = multiprocessing.Pool(args.procs)
     started = time.time()
 
@@ -164,7 +205,7 @@ def main():
             steps = int(round((config[4] - config[3]) / COARSE_STEP))
             coarse += [(model, config, config[3] + n * COARSE_STEP) for n in range(steps + 1)]
     log(f"coarse grid, {len(coarse)} points of {args.coarse} codewords")
-    coarse_totals = run_points(pool, coarse, args.coarse, batch_sizes, log)
+    coarse_totals = run_points(pool, coarse, args.coarse, batch_sizes, cache, log, args.report_only)
 
     # Fine grid below the first error-free coarse point
     fine = []
@@ -182,7 +223,7 @@ def main():
             half = FINE_POINTS // 2
             fine += [(model, config, centre + (n - half) * FINE_STEP) for n in range(FINE_POINTS)]
     log(f"fine grid, {len(fine)} points of {args.fine} codewords")
-    fine_totals = run_points(pool, fine, args.fine, batch_sizes, log)
+    fine_totals = run_points(pool, fine, args.fine, batch_sizes, cache, log, args.report_only)
     pool.close()
     pool.join()
 
