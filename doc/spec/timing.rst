@@ -66,10 +66,11 @@ integer part of P must be below 20. A larger P is loaded as 0x13FF_FFFF.
 Slot assignment
 ^^^^^^^^^^^^^^^
 
-Within one window the NCO is treated as advancing exactly one slot every 16
-ticks. An event at tick τ of a window with position Φ has the position
+Within one window the NCO is treated as advancing one slot every 16 ticks.
+An event is taken at the centre of its tick, so an event at tick τ of a
+window with position Φ has the position
 
-   p = Φ + τ·2^20
+   p = Φ + τ·2^20 + 2^19
 
 and belongs to slot j = p div 2^24 of the current symbol. When j is at least
 the symbol length L, the event belongs to slot j − L of the next symbol.
@@ -96,9 +97,10 @@ the NCO and loaded from the loop filter below. When Φ' is at least
 L·2^24, L·2^24 is subtracted and the next symbol begins. A slot whose end
 lies below Φ' (after the wrap, counted in the new symbol) is complete.
 
-Because the step stays above 7.96 slots, the last slot reached by the events
-of one window is never earlier than the first slot of the next, so slots
-complete in order. A window completes 7 to 9 slots.
+The step stays above 7.98 slots, while the last event of a window lies at
+most 7.97 slots past Φ. The last slot reached by the events of one window is
+therefore never later than the first slot of the next, so slots complete in
+order. A window completes 7 to 9 slots.
 
 Burst fields
 ------------
@@ -218,11 +220,11 @@ Loop filter
 Each error updates the loop as follows, in two's complement arithmetic with
 >>> the arithmetic right shift.
 
-   c = clamp((e·2^18) >>> KP, −2^19, 2^19)
+   c = clamp((e·2^18) >>> KP, −2^18, 2^18)
 
    I = clamp(I − ((e·2^8) >>> KI), −2^13, 2^13)
 
-c is a one-time phase correction in NCO units and is limited to 1/32 slot. I
+c is a one-time phase correction in NCO units and is limited to 1/64 slot. I
 is the frequency term added to the step of every window and is limited to
 ±61 ppm. Both are zero after a start.
 
@@ -239,8 +241,8 @@ The loop settings are listed with their defaults below.
 ============= ===== ======== ================================================
 Port          Width Default  Meaning
 ============= ===== ======== ================================================
-i_loop_kp     4     6        Proportional shift KP
-i_loop_ki     4     6        Integral shift KI
+i_loop_kp     4     8        Proportional shift KP
+i_loop_ki     4     8        Integral shift KI
 i_lock_thr    16    0x0200   Lock threshold on the error average A
 i_los_level   4     2        A symbol is dark when its pulse count is below
 i_los_syms    8     24       Dark symbols in a row for loss of signal, 0 off

@@ -28,6 +28,7 @@ module cpd_ingest
   localparam int LANE_CNT_W = $clog2(FE_LANES + 1);
   localparam int RAW_CNT_W = BIN_COUNT_W + 1;
   localparam int IDX_SUM_W = SLOT_IDX_W + 1;
+  localparam int LANE_SUM_W = TICK_W + 2;
 
   // Descriptor fields carried down the pipeline
   typedef struct packed {
@@ -73,22 +74,20 @@ module cpd_ingest
   logic [LANE_CNT_W-1:0]                  ok_count;
   logic [LANE_CNT_W-1:0]                  err_count;
 
-  // Only position bits 23 to 19 are needed. The tick adds 2^20 a step, so
-  // the lower bits never carry into the slot or the timing value.
+  // Events sit at the centre of their tick, half a tick (2^19) past its
+  // start. Position bits below 19 never carry into the slot or timing value.
   always_comb begin
     ok_count  = '0;
     err_count = '0;
     for (int l = 0; l < FE_LANES; l++) begin
-      logic [TICK_W:0] sum;
-      logic [     4:0] fine;
+      logic [LANE_SUM_W-1:0] sum;
       lane_ok[l] = fe_valid_r[l] && (fe_ts_r[l][TS_W-1:TICK_W] == win_num_r);
       lane_err[l] = fe_valid_r[l] && !lane_ok[l];
       ok_count = ok_count + LANE_CNT_W'(lane_ok[l]);
       err_count = err_count + LANE_CNT_W'(lane_err[l]);
-      sum = (TICK_W + 1)'(i_nco.pos[NCO_FRAC_W-1-:4]) + (TICK_W + 1)'(fe_ts_r[l][TICK_W-1:0]);
-      fine = {sum[3:0], i_nco.pos[NCO_FRAC_W-5]};
-      lane_bin[l] = sum[TICK_W:4];
-      lane_tval[l] = TVAL_W'({fine, 1'b0}) - TVAL_W'(31);
+      sum = LANE_SUM_W'(i_nco.pos[NCO_FRAC_W-1-:5]) + LANE_SUM_W'({fe_ts_r[l][TICK_W-1:0], 1'b1});
+      lane_bin[l] = sum[LANE_SUM_W-1:5];
+      lane_tval[l] = TVAL_W'({sum[4:0], 1'b0}) - TVAL_W'(31);
     end
   end
 

@@ -24,7 +24,7 @@ FRAME_L = 20
 HEADER_SYMS = 128
 PAD_SYMS = 8
 LOOP_DELAY = 4
-CORR_LIMIT = 1 << 19
+CORR_LIMIT = 1 << 18
 FREQ_LIMIT = 1 << 13
 LOCK_INIT = 8191
 PHASE_MAX = FRAME_L * ONE - 1
@@ -107,7 +107,7 @@ class Frame:
         return self.field(s) not in (FIELD_NONE, None)
 
     def add_event(self, tick):
-        p = self.pos + (tick << 20)
+        p = self.pos + (tick << 20) + (1 << 19)
         j = p >> 24
         s = self.sym
         length = self.sym_len(s)
@@ -362,8 +362,8 @@ BASE = dict(
     wrong_win=0.0,
     t_header=1000,
     phase_error=0,
-    kp=6,
-    ki=6,
+    kp=8,
+    ki=8,
     lock_thr=0x200,
     los_syms=24,
     los_level=2,
