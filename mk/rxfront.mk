@@ -8,12 +8,13 @@ RXF_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno
               -CFLAGS -O1 -j 0 --top-module cpd_rxfront_tb
 RXF_SRC    := rtl/pkg/cpd_pkg.sv $(shell cat rtl/ingest/ingest.f rtl/track/track.f) \
               dv/unit/rxfront/cpd_rxfront_tb.sv
-RXF_CASES  := basic wrap ppm_pos ppm_neg m32 m64 m128 full winerr sat mode64 nomode los pullin \
-              restart srst rst acq
+RXF_INGEST := basic wrap ppm_pos ppm_neg m32 m64 m128 full winerr sat
+RXF_TRACK  := mode64 nomode los pullin restart srst rst acq
+RXF_TESTS  := $(addprefix test-ingest-,$(RXF_INGEST)) $(addprefix test-track-,$(RXF_TRACK))
 
-TESTS += $(addprefix test-rxfront-,$(RXF_CASES))
+TESTS += $(RXF_TESTS)
 
-.PHONY: $(addprefix test-rxfront-,$(RXF_CASES))
+.PHONY: $(RXF_TESTS)
 
 # -----------------------------------------------------------------------------
 # Testbench build
@@ -26,6 +27,10 @@ $(RXF_BIN): $(RXF_SRC) dv/unit/rxfront/rxfront.f
 # -----------------------------------------------------------------------------
 # Cases, reference from the Python model of the timing chapter
 # -----------------------------------------------------------------------------
-$(addprefix test-rxfront-,$(RXF_CASES)): test-rxfront-%: $(RXF_BIN)
+$(addprefix test-ingest-,$(RXF_INGEST)): test-ingest-%: $(RXF_BIN)
+	$(PYTHON) dv/unit/rxfront/rxfront_case.py --case $* --out $(RXF_BUILD)/cases/$*
+	$(RXF_BIN) +case=$(RXF_BUILD)/cases/$* +verilator+rand+reset+2 +verilator+seed+7
+
+$(addprefix test-track-,$(RXF_TRACK)): test-track-%: $(RXF_BIN)
 	$(PYTHON) dv/unit/rxfront/rxfront_case.py --case $* --out $(RXF_BUILD)/cases/$*
 	$(RXF_BIN) +case=$(RXF_BUILD)/cases/$* +verilator+rand+reset+2 +verilator+seed+7
