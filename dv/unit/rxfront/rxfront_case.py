@@ -396,6 +396,7 @@ CASES = {
     "restart": dict(payload_syms=60, extra=["restart"], need="restart"),
     "srst": dict(payload_syms=60, extra=["srst"], need="srst"),
     "rst": dict(payload_syms=60, extra=["rst"], wrong_win=0.05, need="rst"),
+    "stop": dict(payload_syms=60, extra=["stop"], need="stop"),
     "acq": dict(ft_en=0, pre_syms=60, t_header=25000, eps_ppm=-30.0, rate_ppm=-25.0,
                 need="acq"),
 }
@@ -408,7 +409,7 @@ def make_case(name, overrides=None):
     rng = np.random.default_rng(p["seed"] + sum(map(ord, name)))
     length = p["mode_m"] + p["mode_m"] // 4
     burst_slots = (HEADER_SYMS + PAD_SYMS) * FRAME_L + p["payload_syms"] * length
-    second = any(x in p["extra"] for x in ("restart", "srst", "rst"))
+    second = any(x in p["extra"] for x in ("restart", "srst", "rst", "stop"))
     second_header = p["t_header"] + burst_slots * TICKS_PER_SLOT + 237
     last_header = second_header if second else p["t_header"]
     p["cycles"] = last_header // TICKS_PER_WIN + burst_slots // 8 + p["tail"]
@@ -446,6 +447,8 @@ def make_case(name, overrides=None):
             reset_at = second_header // TICKS_PER_WIN - 300
             for c in range(reset_at, reset_at + 3):
                 cycles[c]["ctl"] |= CTL_SRST if "srst" in p["extra"] else CTL_RST
+        if "stop" in p["extra"]:
+            cycles[second_header // TICKS_PER_WIN - 300]["ctl"] |= CTL_STOP
         s2, ph2 = forced_start(p, second_header, rate)
         arm(s2 - 20, rate, ph2, s2)
         give_mode(s2, second_header)
@@ -508,7 +511,7 @@ def check_needs(name, p, cycles, result):
         syncs = fr.header_sym
         return (syncs is not None and fr.starts == 1 and fr.sym > syncs + HEADER_SYMS + PAD_SYMS
                 and 45 <= syncs <= 51), f"{syncs} sync symbols before the header"
-    if need in ("restart", "srst", "rst"):
+    if need in ("restart", "srst", "rst", "stop"):
         return len(frames) == 2 and frames[1].sym > HEADER_SYMS + PAD_SYMS, "second frame runs"
     return True, "no corner"
 
