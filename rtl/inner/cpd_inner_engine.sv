@@ -124,19 +124,21 @@ module cpd_inner_engine
   // ---------------------------------------------------------------------------
   // Count words
   // ---------------------------------------------------------------------------
-  // The two passes share the single-port bank: the forward pass reads on even
+  // The two passes share the single-port bank. The forward pass reads on even
   // schedule cycles and the backward pass on odd ones.
-  logic [CB_LAT-1:0]    fwd_read_r;
-  logic [CB_LAT-1:0]    bwd_read_r;
+  logic [   CB_LAT-1:0] fwd_read_r;
+  logic [   CB_LAT-1:0] bwd_read_r;
+  logic [CB_ADDR_W-1:0] fwd_word;
+  logic [CB_ADDR_W-1:0] bwd_word;
   logic [CB_WORD_W-1:0] fwd_word_r;
   logic [CB_WORD_W-1:0] bwd_word_r;
+  logic                 fwd_half;
+  logic                 bwd_half;
 
-  assign o_cb_rd_en = i_odd ? bwd_tok[0].valid : fwd_tok[0].valid;
-  assign o_cb_rd_addr = i_odd ? word_of(
-      bwd_tok[0].step, bwd_tok[0].chunk[CHUNK_W-1:1]
-  ) : word_of(
-      fwd_tok[0].step, fwd_tok[0].chunk[CHUNK_W-1:1]
-  );
+  assign fwd_word     = word_of(fwd_tok[0].step, fwd_tok[0].chunk[CHUNK_W-1:1]);
+  assign bwd_word     = word_of(bwd_tok[0].step, bwd_tok[0].chunk[CHUNK_W-1:1]);
+  assign o_cb_rd_en   = i_odd ? bwd_tok[0].valid : fwd_tok[0].valid;
+  assign o_cb_rd_addr = i_odd ? bwd_word : fwd_word;
 
   always_ff @(posedge i_clk) begin
     if (flush) begin
@@ -169,13 +171,12 @@ module cpd_inner_engine
   chunk_met_t fwd_met_r;
   chunk_met_t bwd_met_r;
 
+  assign fwd_half = half_of(fwd_tok[FWD_MET].step[0], fwd_tok[FWD_MET].chunk[0]);
+  assign bwd_half = half_of(bwd_tok[BWD_MET].step[0], bwd_tok[BWD_MET].chunk[0]);
+
   always_ff @(posedge i_clk) begin
-    fwd_met_r <= chunk_metrics(
-        fwd_word_r, half_of(fwd_tok[FWD_MET].step[0], fwd_tok[FWD_MET].chunk[0])
-    );
-    bwd_met_r <= chunk_metrics(
-        bwd_word_r, half_of(bwd_tok[BWD_MET].step[0], bwd_tok[BWD_MET].chunk[0])
-    );
+    fwd_met_r <= chunk_metrics(fwd_word_r, fwd_half);
+    bwd_met_r <= chunk_metrics(bwd_word_r, bwd_half);
   end
 
   // ---------------------------------------------------------------------------
@@ -270,7 +271,7 @@ module cpd_inner_engine
   end
 
   // ---------------------------------------------------------------------------
-  // Window buffer: priors and position of two windows
+  // Window buffer of priors and positions
   // ---------------------------------------------------------------------------
   logic                wb_wr_en;
   logic                wb_rd_en;
@@ -486,8 +487,9 @@ module cpd_inner_engine
   );
 
   // ---------------------------------------------------------------------------
-  // Extrinsic writes: bits 0 to 3, then bits 4 and up a cycle later
+  // Extrinsic writes
   // ---------------------------------------------------------------------------
+  // Bits 4 and up go a cycle after bits 0 to 3, as they were read
   logic                 write_low;
   logic                 write_high_r;
   logic                 tail_high_r;

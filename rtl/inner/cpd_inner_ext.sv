@@ -58,8 +58,9 @@ module cpd_inner_ext
   // ---------------------------------------------------------------------------
   // Trees, one max* level a cycle
   // ---------------------------------------------------------------------------
-  // pair: v ascending in pairs, quad and half: subtrees of the 16-value tree,
-  // last_*: the u0 XOR u1 sets, mid_*: the u1 XOR u2 sets, top: u2 XOR u3
+  // The 16-value tree of each start state gives the pair, quad and half nodes.
+  // The bit sets of u0 XOR u1 (last) are built from the candidates, those of
+  // u1 XOR u2 (mid) from pair nodes and those of u2 XOR u3 (top) from quads.
   mu_t pair_r[2][8];
   mu_t last1_r[2][2][4];
   mu_t quad_r[2][4];

@@ -12,6 +12,7 @@ module cpd_inner_tb
   // Sizes
   // ---------------------------------------------------------------------------
   localparam int BANK_WORDS = 600;
+  localparam int BANK_DEPTH = (MAX_M == 128) ? 600 : 350;
   localparam int LLR_ENTRIES = LLR_BANKS * SEG_BITS;
   localparam int MISMATCH_MAX = 10;
   localparam int PHASE_LIMIT = 4000;
@@ -76,7 +77,7 @@ module cpd_inner_tb
   always @(posedge clk) begin
     for (int e = 0; e < ENGINES; e++) begin
       if (rst_n && cb_rd_en[e]) begin
-        if (int'(cb_rd_addr[e]) >= BANK_WORDS) begin
+        if (int'(cb_rd_addr[e]) >= BANK_DEPTH) begin
           $display("ERROR count read out of range: engine %0d word %0d", e, cb_rd_addr[e]);
           errors++;
           cb_pipe[0][e] <= 'x;
