@@ -1,3 +1,7 @@
+// =============================================================================
+// ctl.f : control unit sources in compile order
+// =============================================================================
+
 rtl/ctl/cpd_ctl_pkg.sv
 rtl/ctl/cpd_ctl_timebase.sv
 rtl/ctl/cpd_ctl_srst.sv

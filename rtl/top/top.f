@@ -1,1 +1,5 @@
+// =============================================================================
+// top.f : top level sources
+// =============================================================================
+
 rtl/top/cpd_top.sv

@@ -1,3 +1,7 @@
+// =============================================================================
+// ctl_tb.f : control unit testbench sources
+// =============================================================================
+
 rtl/pkg/cpd_pkg.sv
 -f rtl/ctl/ctl.f
 dv/unit/ctl/cpd_ctl_tb_pkg.sv
