@@ -20,9 +20,13 @@ TESTS += test-outer
 # -----------------------------------------------------------------------------
 # Outer phase, bit exact against the decoder model
 # -----------------------------------------------------------------------------
+# Cases are written afresh, so no file of an older model run is left behind
 outer-cases:
+	@rm -rf $(OUTER_BUILD)/cases
 	@mkdir -p $(OUTER_BUILD)/cases
 	$(OUTER_DUMP) standard --out $(OUTER_BUILD)/cases --only m16
+	$(OUTER_DUMP) case --out $(OUTER_BUILD)/cases --name m16r12_limit3 --m 16 --rate 1/2 \
+	  --ns 1.6 --nb 0.05 --iterations 3 --early-stop 0
 
 test-outer: outer-cases
 	@mkdir -p $(OUTER_BUILD)/tb_outer
@@ -44,11 +48,7 @@ TESTS += test-dec
 
 .PHONY: test-dec
 
-$(OUTER_BUILD)/cases/m16r12_limit3/mode.txt:
-	$(OUTER_DUMP) case --out $(OUTER_BUILD)/cases --name m16r12_limit3 --m 16 --rate 1/2 \
-	  --ns 1.6 --nb 0.05 --iterations 3 --early-stop 0
-
-test-dec: outer-cases $(OUTER_BUILD)/cases/m16r12_limit3/mode.txt
+test-dec: outer-cases
 	@mkdir -p $(OUTER_BUILD)/tb_dec
 	$(VERILATOR) $(OUTER_VFLAGS) --top-module tb_dec --Mdir $(OUTER_BUILD)/tb_dec \
 	  $(OUTER_RTL) dv/unit/dec/tb_dec.sv -o tb_dec
@@ -56,3 +56,34 @@ test-dec: outer-cases $(OUTER_BUILD)/cases/m16r12_limit3/mode.txt
 	  +cases=$(subst $(eval) ,$(comma),$(addprefix $(OUTER_BUILD)/cases/,$(OUTER_DEC_CASES))) \
 	  > $(OUTER_BUILD)/tb_dec.log 2>&1; grep -E "^(INFO|PASS|FAIL|ERROR)" $(OUTER_BUILD)/tb_dec.log
 	@grep -q "^PASS" $(OUTER_BUILD)/tb_dec.log
+
+# -----------------------------------------------------------------------------
+# Interleaver permutation at N = 60 and 120
+# -----------------------------------------------------------------------------
+OUTER_PI_SIZES := 60 120
+OUTER_PI_FILES := rtl/pkg/cpd_pkg.sv rtl/outer/cpd_outer_pi.sv dv/formal/cpd_outer_pi_perm.sv
+
+TESTS += test-pi-perm formal-pi
+
+.PHONY: test-pi-perm formal-pi
+
+# Every pair of indices in simulation, with the concurrent assertions
+test-pi-perm:
+	@for n in $(OUTER_PI_SIZES); do \
+	  mkdir -p $(OUTER_BUILD)/pi$$n; \
+	  $(VERILATOR) $(OUTER_VFLAGS) --top-module tb_pi_perm -GN=$$n -GF2=$$((210 % n)) \
+	    -GBANKS=$$((n / 30)) --Mdir $(OUTER_BUILD)/pi$$n $(OUTER_PI_FILES) \
+	    dv/formal/tb_pi_perm.sv -o tb_pi_perm > $(OUTER_BUILD)/pi$$n/build.log 2>&1 || exit 1; \
+	  $(OUTER_BUILD)/pi$$n/tb_pi_perm | grep -E "^(PASS|ERROR|%Error)" ; \
+	  $(OUTER_BUILD)/pi$$n/tb_pi_perm | grep -q "^PASS" || exit 1; \
+	done
+
+# Bounded proof of depth 40, past the end of both passes, where the harness
+# state no longer changes
+formal-pi:
+	@mkdir -p $(OUTER_BUILD)/formal
+	@for n in $(OUTER_PI_SIZES); do \
+	  sby -f -d $(OUTER_BUILD)/formal/n$$n dv/formal/cpd_outer_pi_n$$n.sby > /dev/null; \
+	  tail -1 $(OUTER_BUILD)/formal/n$$n/logfile.txt; \
+	  grep -q "DONE (PASS" $(OUTER_BUILD)/formal/n$$n/logfile.txt || exit 1; \
+	done

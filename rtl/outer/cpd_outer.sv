@@ -163,7 +163,7 @@ module cpd_outer
     end
   end
 
-  // Kept positions of a step; rate 2/3 keeps p0 of odd steps at position 2
+  // Kept positions of a step; rate 2/3 keeps p1 of odd steps at position 2
   function automatic logic [POS-1:0] keep_of(input logic valid, input logic odd, input logic r13,
                                              input logic r23);
     logic [POS-1:0] keep;
@@ -275,8 +275,8 @@ module cpd_outer
         data[g] = route_keep_d[ST_ROUTE][g]
                 ? i_llr_rd_data[route_bank_d[ST_ROUTE][e][g]][route_lane_d[ST_ROUTE][g]] : '0;
       end
-      eng_llr[e][0] = route_odd_d[ST_ROUTE] ? data[2] : data[0];
-      eng_llr[e][1] = data[1];
+      eng_llr[e][0] = data[0];
+      eng_llr[e][1] = route_odd_d[ST_ROUTE] ? data[2] : data[1];
       eng_llr[e][2] = route_odd_d[ST_ROUTE] ? '0 : data[2];
     end
   end
@@ -441,7 +441,7 @@ module cpd_outer
     for (int e = 0; e < ENGINES; e++) begin
       pos_data[e][0] = ext[e][0];
       pos_data[e][1] = ext[e][1];
-      pos_data[e][2] = rate23 ? ext[e][0] : ext[e][2];
+      pos_data[e][2] = rate23 ? ext[e][1] : ext[e][2];
     end
   end
 

@@ -126,25 +126,48 @@ module cpd_outer_pi
     return BANK_W'((2 * F2L * e * stride) % BANKSL);
   endfunction
 
+  typedef pos_state_t [POS-1:0] all_state_t;
+  typedef logic [BANKS-1:0][BANK_W-1:0] bank_inc_t;
+
+  function automatic all_state_t init_all(input longint stride);
+    all_state_t s;
+    for (int g = 0; g < POS; g++) begin
+      s[g] = init_of(longint'(g), stride);
+    end
+    return s;
+  endfunction
+
+  function automatic bank_inc_t inc_all(input longint stride);
+    bank_inc_t inc;
+    for (int e = 0; e < BANKS; e++) begin
+      inc[e] = inc_of(longint'(e), stride);
+    end
+    return inc;
+  endfunction
+
   localparam mr_t DD2 = dd_of(2);
   localparam mr_t DD3 = dd_of(3);
+  localparam all_state_t INIT2 = init_all(2);
+  localparam all_state_t INIT3 = init_all(3);
+  localparam bank_inc_t INC2 = inc_all(2);
+  localparam bank_inc_t INC3 = inc_all(3);
 
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  pos_state_t [POS-1:0] state_r;
-  pos_state_t [POS-1:0] state_nxt;
-  mr_t                  dd;
+  all_state_t state_r;
+  all_state_t state_nxt;
+  mr_t        dd;
+  bank_inc_t  inc;
 
   assign dd      = i_stride3 ? DD3 : DD2;
+  assign inc     = i_stride3 ? INC3 : INC2;
   assign o_state = state_r;
 
   always_comb begin
     state_nxt = state_r;
     if (i_init) begin
-      for (int g = 0; g < POS; g++) begin
-        state_nxt[g] = i_stride3 ? init_of(longint'(g), 3) : init_of(longint'(g), 2);
-      end
+      state_nxt = i_stride3 ? INIT3 : INIT2;
     end else if (i_load) begin
       state_nxt = i_load_state;
     end else if (i_advance) begin
@@ -153,8 +176,7 @@ module cpd_outer_pi
         state_nxt[g].d  = mr_add(state_r[g].d, dd);
         state_nxt[g].dm = state_r[g].d;
         for (int e = 0; e < BANKS; e++) begin
-          state_nxt[g].acc[e] = state_r[g].acc[e] +
-              (i_stride3 ? inc_of(longint'(e), 3) : inc_of(longint'(e), 2));
+          state_nxt[g].acc[e] = state_r[g].acc[e] + inc[e];
         end
       end
     end else if (i_retreat) begin
@@ -163,8 +185,7 @@ module cpd_outer_pi
         state_nxt[g].d  = state_r[g].dm;
         state_nxt[g].dm = mr_sub(state_r[g].dm, dd);
         for (int e = 0; e < BANKS; e++) begin
-          state_nxt[g].acc[e] = state_r[g].acc[e] -
-              (i_stride3 ? inc_of(longint'(e), 3) : inc_of(longint'(e), 2));
+          state_nxt[g].acc[e] = state_r[g].acc[e] - inc[e];
         end
       end
     end
