@@ -462,9 +462,9 @@ module cpd_outer
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int b = 0; b < LLR_BANKS; b++) begin
-      for (int l = 0; l < LLR_LANES; l++) begin
+  for (genvar b = 0; b < LLR_BANKS; b++) begin : g_wr_bank
+    for (genvar l = 0; l < LLR_LANES; l++) begin : g_wr_lane
+      always_ff @(posedge i_clk) begin
         logic [LLR_ROW_W-1:0] row;
         logic [    LLR_W-1:0] data;
         row  = '0;
