@@ -60,7 +60,7 @@ module cpd_inner
       done_r  <= &wr_last;
       if (i_start && !busy_r) begin
         busy_r <= 1'b1;
-      end else if (done_r) begin
+      end else if (&wr_last) begin
         busy_r <= 1'b0;
       end
       if (clear_r) begin

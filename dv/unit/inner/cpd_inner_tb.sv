@@ -198,7 +198,6 @@ module cpd_inner_tb
   task automatic run_phase(input int iteration, input logic immediate);
     int    cycles;
     int    mismatches;
-    int    late_writes;
     string path;
 
     if (iteration == 1) begin
@@ -234,16 +233,8 @@ module cpd_inner_tb
       return;
     end
     $display("INFO M=%0d iteration %0d: inner phase of %0d cycles", m_value, iteration, cycles);
-
-    // Nothing may be written after done
-    late_writes = 0;
-    for (int k = 0; k < QUIET_CYCLES; k++) begin
-      @(negedge clk);
-      if (|llr_wr_en) late_writes++;
-    end
-    if (late_writes != 0 || busy) begin
-      $display("ERROR iteration %0d: %0d writes after done, busy %0b", iteration, late_writes,
-               busy);
+    if (busy) begin
+      $display("ERROR iteration %0d: still busy with done", iteration);
       errors++;
     end
 
@@ -274,6 +265,22 @@ module cpd_inner_tb
       errors += mismatches;
     end else begin
       $display("INFO M=%0d iteration %0d: LLR image matches", m_value, iteration);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Idle after the last phase
+  // ---------------------------------------------------------------------------
+  task automatic check_quiet();
+    int requests;
+    requests = 0;
+    for (int k = 0; k < QUIET_CYCLES; k++) begin
+      @(negedge clk);
+      if (busy || done || |cb_rd_en || |llr_rd_en || |llr_wr_en) requests++;
+    end
+    if (requests != 0) begin
+      $display("ERROR activity in %0d cycles after the last done", requests);
+      errors++;
     end
   endtask
 
@@ -332,9 +339,11 @@ module cpd_inner_tb
     end else begin
       run_phase(1, 1'b0);
     end
+    // Each later phase starts in the cycle of the previous done
     for (int iteration = 2; iteration <= iterations; iteration++) begin
-      run_phase(iteration, 1'b0);
+      run_phase(iteration, 1'b1);
     end
+    check_quiet();
 
     if (errors == 0) begin
       $display("PASS %s: M=%0d, %0d inner phases", case_dir, m_value, iterations);
