@@ -1,0 +1,40 @@
+# =============================================================================
+# sta.tcl : slow corner timing of a synthesized netlist
+# =============================================================================
+
+foreach lib $::env(SYN_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(SYN_NETLIST)
+link_design $::env(SYN_DESIGN)
+read_sdc $::env(SYN_SDC)
+
+# Reset nets reach every register with no buffer tree before placement, so
+# their paths are left to the placed design. The receive-path soft reset of
+# the top level is a register output in the control unit.
+set reset_ports [get_ports -quiet {i_rst_n i_srst}]
+if {[llength $reset_ports] > 0} {
+  set_false_path -from $reset_ports
+}
+set reset_regs [get_cells -quiet -hierarchical $::env(SYN_RESET_REGS)]
+if {[llength $reset_regs] > 0} {
+  set_false_path -from $reset_regs
+}
+
+# Summary
+puts "SECTION wns"
+report_worst_slack -max -digits 1
+report_tns -digits 1
+puts "SECTION hold"
+report_worst_slack -min -digits 1
+
+# Worst endpoints and their start points
+puts "SECTION endpoints"
+report_checks -path_delay max -group_path_count $::env(SYN_PATHS) -endpoint_path_count 1 \
+  -format summary -digits 1
+
+# Worst paths in full
+puts "SECTION paths"
+report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 \
+  -fields {fanout} -digits 1
+puts "SECTION end"
