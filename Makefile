@@ -78,7 +78,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@test -f rtl/top/cpd_top.sv || { echo "elab $*: rtl/top/cpd_top.sv is missing"; exit 1; }
 	@mkdir -p $(BUILD_DIR)/infra/elab/$*
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/infra/elab/$*/yosys.log \
-	  -p "read_slang --top $(TOP) $(addprefix -G ,$(PARAMS_$*)) -f rtl/lint/slang.f -f rtl/lint/elab_macros.f -f dv/models/cpd_fakeram.f -f $(TOP_FLIST)" \
+	  -p "read_slang --top $(TOP) $(addprefix -G ,$(PARAMS_$*)) -f rtl/lint/slang.f -f rtl/lint/elab.f -f dv/models/cpd_fakeram.f -f $(TOP_FLIST)" \
 	  -p "script syn/elab.ys" \
 	  -p "write_rtlil $(BUILD_DIR)/infra/elab/$*/design.il"
 	$(PYTHON) dv/bin/elab_check.py --waivers $(ELAB_WAIVERS) \

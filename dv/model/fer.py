@@ -205,7 +205,24 @@ def main():
             steps = int(round((config[4] - config[3]) / COARSE_STEP))
             coarse += [(model, config, config[3] + n * COARSE_STEP) for n in range(steps + 1)]
     log(f"coarse grid, {len(coarse)} points of {args.coarse} codewords")
-    coarse_totals = run_points(pool, coarse, args.coarse, batch_sizes, cache, log, args.report_only)
+    coarse_totals = run_points(pool, coarse, args.coarse, batch_sizes, cache, log,
+                               args.report_only)
+
+    # Widen the grid until it holds a failing and an error-free point
+    for _ in range(8):
+        extra = []
+        for config in configs:
+            for model in MODELS:
+                rows = sorted((key[3], *value) for key, value in coarse_totals.items()
+                              if key[0] == model and key[1:3] == config[1:3])
+                if rows[0][2] < rows[0][1] / 2:
+                    extra += [(model, config, rows[0][0] - n * COARSE_STEP) for n in (1, 2)]
+                if rows[-1][2] > 0:
+                    extra += [(model, config, rows[-1][0] + n * COARSE_STEP) for n in (1, 2)]
+        if not extra or args.report_only:
+            break
+        log(f"coarse grid widened by {len(extra)} points")
+        coarse_totals.update(run_points(pool, extra, args.coarse, batch_sizes, cache, log))
 
     # Fine grid below the first error-free coarse point
     fine = []

@@ -1,7 +1,11 @@
 // =============================================================================
-// elab_macros.f : PDK macros kept as black boxes in elaboration
+// elab.f : read_slang options for the elaboration check
 // =============================================================================
 
+// The LLR request crossbars unroll past the default limit of 4000
+--unroll-limit=65536
+
+// PDK macros are kept as black boxes, as synthesis sees them
 --blackboxed-module fakeram7_128x64
 --blackboxed-module fakeram7_2048x39
 --blackboxed-module fakeram7_256x256
