@@ -5,21 +5,276 @@
 Acquisition
 ===========
 
-cpd_acq folds the events of the preamble over 9 rate hypotheses, from
-−50 ppm to +50 ppm in steps of 12.5 ppm, each with its own NCO. The fold
-uses quarter-slot bins over the 20-slot preamble symbol, 80 bins for each
-hypothesis. The peak over hypotheses and bins gives the rate and the pulse
-phase, which preset the tracking NCO. The sync marker is then correlated
-against a threshold equal to the larger of a floor scaled by the peak signal
-and a multiple of the background, both measured in the fold. cpd_acq is
-absent in the EN_ACQ = 0 build.
+cpd_acq folds the detection events over 9 rate hypotheses, each with its own
+NCO, into quarter-slot bins over the 20-slot preamble symbol. The largest
+one-slot sum over hypotheses and bins gives the rate and the pulse phase,
+which preset the tracking NCO of cpd_track. The unit then counts the slots
+of the tracking NCO's Sync symbols, correlates them with the sync marker and
+marks the start of the header with a frame pulse. During the payload the
+fold runs again, so that the preamble of a new burst ends a burst that
+stopped early. cpd_acq is absent in the EN_ACQ = 0 build.
+
+The unit takes the front-end lanes and the time base as cpd_ingest does.
+An event presented while the time base reads T is accepted when its window
+number equals T mod 8192 and is ignored otherwise. Events presented while
+the soft reset is set are ignored. All arithmetic below is in integers on
+accepted events, and the NCO formats are those of the timing chapter.
+
+Fold
+----
+
+Hypotheses
+^^^^^^^^^^
+
+Hypothesis h, for h = 0 to 8, assumes a rate offset of (h − 4)·12.5 ppm.
+Its NCO holds a position Φ_h in the 8.24 format and advances by the rate
+word R_h at the end of every window. When Φ_h reaches 20 slots, 20 slots are
+subtracted. The rate words are listed below.
+
+=== ========= ============ ===
+h   Offset    R_h          ΔR
+=== ========= ============ ===
+0   −50 ppm   0x07FF_E5C9  −6711
+1   −37.5 ppm 0x07FF_EC57  −5033
+2   −25 ppm   0x07FF_F2E5  −3355
+3   −12.5 ppm 0x07FF_F972  −1678
+4   0         0x0800_0000  0
+5   +12.5 ppm 0x0800_068E  +1678
+6   +25 ppm   0x0800_0D1B  +3355
+7   +37.5 ppm 0x0800_13A9  +5033
+8   +50 ppm   0x0800_1A37  +6711
+=== ========= ============ ===
+
+Binning
+^^^^^^^
+
+An event at tick τ of a window in which the NCO of hypothesis h reads Φ_h
+has the position p = Φ_h + τ·2^20 + 2^19, the same rule as slot assignment.
+When p is at least 20 slots, 20 slots are subtracted. The event then adds
+one to bin p div 2^22 of hypothesis h, so that each hypothesis has 80 bins
+of a quarter slot. Bins are 10 bits wide and saturate at 1023. Every
+accepted event of a folded window is added to all 9 hypotheses, up to 8
+events a cycle.
+
+Fold timing
+^^^^^^^^^^^
+
+A fold starts at a window W0 with every bin zero and every Φ_h zero. It
+runs in epochs of 416 windows. The events of the first 320 windows of an
+epoch are folded. The remaining 96 windows hold the peak search, during
+which events are not folded while the NCOs keep advancing. The outcome of
+the search is applied at the first window of the next epoch, W0 + 416 for
+the first epoch, as follows.
+
+* No detection. The fold restarts at that window.
+* Detection at the end of the first epoch. The second epoch adds to the same
+  bins, with the NCOs running on.
+* Detection at the end of the second epoch. The preset is issued in that
+  window and the fold stops.
+* No detection at the end of the second epoch. The fold restarts.
+
+A preset therefore always comes from 640 folded windows, which is 256
+symbols at the nominal rate. The second epoch is needed for the rate. A
+fold of one epoch finds a preamble that covers only part of it, but
+separates the rate hypotheses poorly.
+
+A fold starts in the first window in which i_enable is sampled high after
+i_rst_n, the soft reset or a low i_enable, in the window after a sync miss,
+and in the window after the first cycle in which the field of cpd_track
+reads Payload.
+
+Peak search
+-----------
+
+For every hypothesis and for b = 0 to 79 the search forms the one-slot sum
+W_h(b), which is the sum of bins b to b + 3, and the eight-bin sum V_h(b),
+the sum of bins b − 2 to b + 5, bin numbers taken mod 80. It also forms the
+total T_h of the 80 bins. The peak is the largest W_h(b). On a tie the
+lowest h wins, and within one hypothesis the first b in the order 2, 3, …,
+79, 0, 1. The peak gives the hypothesis h*, the bin b* and the sums
+W = W_h*(b*) and V = V_h*(b*).
+
+The background and signal sums are then
+
+   B = T_h* − V
+
+   E = (57·B) div 1024
+
+   S = W − E, or 0 when W < E
+
+B is the background of 72 bins, which is 18 slots, and E is its share in
+one slot.
+
+The fold detects a preamble when both conditions hold:
+
+   S ≥ i_det_min
+
+   16·S ≥ i_det_bg_mul·E
+
+The first condition keeps sparse background from passing. The second
+scales the threshold with the measured level, which also keeps a payload
+at any PPM order from passing, because scrambled user data spreads its
+pulses over the data slots and raises E with W.
+
+Preset
+------
+
+A detection at the end of the second epoch presets cpd_track in window
+T = W0 + 832 (W0 + 416 after a first epoch that follows a restart). The
+preset carries the rate word R_h* and the phase
+
+   P = (Φ_h*(T) − b*·2^22) mod (20·2^24)
+
+which places slot 0 of the preamble symbol at the start of bin b*. The
+preset and the values below are given in one cycle.
+
+============== ===== ==========================================================
+Port           Width Content
+============== ===== ==========================================================
+o_acq_preset   1     Pulse in the cycle in which the time base reads T
+o_acq_rate     32    R_h*
+o_acq_phase    32    P, below 20 slots
+o_new_preamble 1     With o_acq_preset, for a preamble found during a
+                     payload (below)
+============== ===== ==========================================================
+
+The sync threshold is set at the preset as
+
+   Y = max((S·i_sync_floor) div 1024, (B·i_sync_bg_mul) div 1024)
+
+saturated to 10 bits. The first term is a fraction of the signal expected
+over the marker, and the second a multiple of its expected background. With
+no background the second term is zero, and the first keeps a partial match
+one symbol early from passing.
+
+Sync
+----
+
+Correlation
+^^^^^^^^^^^
+
+After the preset, cpd_track runs symbols of field Sync on the preset NCO,
+which its loop corrects. cpd_acq follows the window descriptor of cpd_track
+(o_nco) and assigns every accepted event to a slot of the tracking NCO by
+the slot assignment rule of the timing chapter, including the rule for
+positions past the symbol length. The counts of the 16 data slots of every
+Sync symbol saturate at 15. Sync symbols are numbered from 0, and c_k[j] is
+the count of data slot j of Sync symbol k, zero for k < 0.
+
+The correlation of symbol s is
+
+   D(s) = c_{s−30}[T_0] + c_{s−29}[T_1] + … + c_s[T_30]
+
+where T_i is entry i of the sync marker table, so that D(s) is the match of
+marker symbols 0 to 30 ending at symbol s. Marker symbol 31 is left out.
+Its pulse (slot 3) is complete only 17 slots before the header starts,
+which is too late to place the frame pulse.
+
+D(s) is evaluated for the first window of symbol s whose tick-0 position
+lies at slot 10 or later. Slot 9, which holds the pulse of marker symbol 30,
+is then complete. The sync is found at the first s with D(s) ≥ Y.
+
+Frame pulse
+^^^^^^^^^^^
+
+Let u be the first window whose tick-0 position lies at slot 14 or later of
+the found symbol s, a position in symbol s + 1 counting as 20 or more.
+i_acq_frame (o_acq_frame here) and o_sync_found are asserted in the cycle in
+which the time base reads u + 2. The window u + 2 then begins between slots
+10 and 19 of marker symbol 31, so the next symbol to begin, header symbol 0,
+begins in it or later, as the Acquisition preset section of the timing
+chapter requires. After the frame pulse the unit waits for the payload.
+
+Sync miss
+^^^^^^^^^
+
+When D(s) stays below Y for Sync symbols 0 to i_sync_window − 1,
+o_sync_miss is asserted two cycles after the evaluation of the last of
+them, and a new fold starts in the next window. cpd_ctl counts the miss and
+stays in its search state. When the NCO of cpd_track stops before the sync
+is found, a new fold starts without an event.
 
 New-preamble watch
 ------------------
 
-The fold keeps running during the payload and reports a new preamble, which
-ends a burst that stopped early. The fold is cleared at the first payload
-symbol, so that preamble energy of the current burst does not carry into
-the watch. Scrambling of the user data (section 2) keeps regular user data,
-including all-zero data, from producing the long runs of one PPM symbol
-that would look like a preamble.
+The fold starts again, cleared, in the window after the first cycle in which
+the field of cpd_track reads Payload, so that no preamble energy of the
+current burst carries into it. It then runs as during the search. A
+preamble found by this fold is reported on o_new_preamble with its preset,
+unless the field has read None since the fold started, and cpd_ctl ends the
+burst with a truncated record. The unit then searches for the new burst's
+sync marker as after any preset.
+
+When the frame ends before its payload (a header error, a stop from
+cpd_ctl), the fold starts again in the window after the first cycle in
+which the field reads None. When a burst ends at its declared length, the
+watch that is running goes on as the search for the next burst.
+
+Scrambling of the user data keeps regular data, all-zero data included,
+from producing the long runs of one PPM symbol that would look like a
+preamble.
+
+Settings
+--------
+
+The settings come from registers of cpd_ctl. They are sampled at the end of
+every peak search (i_det_min, i_det_bg_mul, i_sync_floor, i_sync_bg_mul)
+and at the preset (i_sync_window). The defaults below meet the acquisition
+targets at ns = 2 and nb = 0.05, and keep the fold of a payload below the
+detection threshold.
+
+=============== ===== ======= =================================================
+Port            Width Default Meaning
+=============== ===== ======= =================================================
+i_det_min       12    32      Least signal S for a detection
+i_det_bg_mul    8     16      Signal against background E, in sixteenths
+i_sync_floor    8     48      Sync floor against S, in 1/1024
+i_sync_bg_mul   8     14      Sync threshold against B, in 1/1024
+i_sync_window   10    400     Sync symbols searched after a preset
+=============== ===== ======= =================================================
+
+With the defaults, Y is about 22 at ns = 2 against about 50 photons in
+a full match. The background term is twice the expected background of the
+31 marker slots.
+
+Timing budget
+-------------
+
+The preamble is found in the first or the second epoch that it covers,
+depending on how much of the first one it fills. In the worst alignment
+the first epoch folds about 80 windows of preamble, just too few for a
+detection, and the preset comes 96 + 832 windows after that. This is about
+1,010 windows, or 403 symbols, after the preamble starts, which leaves at
+least 109 preamble symbols for the tracking loop to settle before the
+marker arrives. The earliest preset comes about 220 symbols into the
+preamble, so a search window of 400 Sync symbols reaches past the marker in
+every case.
+
+Ports
+-----
+
+The ports of cpd_acq are listed below, apart from i_clk, i_rst_n, i_srst
+and the settings above.
+
+=============== ===== ========================================================
+Port            Width Content
+=============== ===== ========================================================
+i_fe_valid      8     Front-end lane valid
+i_fe_ts         8×20  Front-end timestamps
+i_timebase      32    Time base from cpd_ctl
+i_enable        1     Acquisition enabled (forced timing clear)
+i_nco           –     Window descriptor of cpd_track (o_nco)
+o_acq_preset    1     Preset pulse to cpd_track
+o_acq_rate      32    Preset rate word
+o_acq_phase     32    Preset phase
+o_acq_frame     1     Frame pulse to cpd_track
+o_sync_found    1     Sync found, with the frame pulse
+o_sync_miss     1     Sync not found within i_sync_window symbols
+o_new_preamble  1     Preset from a preamble found during a payload
+=============== ===== ========================================================
+
+Resets
+------
+
+i_rst_n, the soft reset and a low i_enable return the unit to its idle
+state. No event is folded or counted there and no output pulse is given.

@@ -1,0 +1,6 @@
+// =============================================================================
+// acq.f : cpd_acq sources in compile order
+// =============================================================================
+
+rtl/acq/cpd_acq_pkg.sv
+rtl/acq/cpd_acq.sv
