@@ -193,7 +193,7 @@ Offset   Name         Access Reset        Description
 0x018    FT_START     RW     0x00000000   Forced start time on the time base
 0x01C    FT_ARM       WO     0x00000000   Arms one forced start
 0x020    FM_MODE      RW     0x00000008   Forced mode
-0x030    LOOP_GAIN    RW     0x00000606   Tracking loop shifts
+0x030    LOOP_GAIN    RW     0x00000808   Tracking loop shifts
 0x034    LOCK_THR     RW     0x00000200   Lock threshold
 0x038    LOS          RW     0x00000218   Loss-of-signal settings
 0x080    STATUS       RO     see below    Burst state, lock, half-buffers
@@ -316,8 +316,8 @@ symbol that cpd_track processes.
 ========== ====== =========== ====== ==========================================
 Register   Bits   Field       Reset  Description
 ========== ====== =========== ====== ==========================================
-LOOP_GAIN  3:0    KP          6      Proportional shift
-LOOP_GAIN  11:8   KI          6      Integral shift
+LOOP_GAIN  3:0    KP          8      Proportional shift
+LOOP_GAIN  11:8   KI          8      Integral shift
 LOCK_THR   15:0   THRESHOLD   0x200  Lock threshold on the error average
 LOS        7:0    SYMS        24     Dark symbols in a row for loss of
                                      signal, 0 disables it
@@ -360,7 +360,7 @@ A half-buffer state is 0 free, 1 filling, 2 full or 3 decoding.
 
 BURST_NUM bits [15:0] hold the number of the current burst, or of the last
 one when no burst is in progress. Burst numbers start at 0 after i_rst_n,
-count every burst whose header field is reached, wrap at 65,536 and are kept
+count every burst whose header is decoded, in error or not, wrap at 65,536 and are kept
 through the soft reset. The status beat carries the low 8 bits.
 
 Counters

@@ -99,7 +99,7 @@ For a dropped record the codeword number is that of the first dropped
 codeword. For a truncated record it is that of the discarded partial
 codeword. For a header error record the mode fields hold the header as
 decoded and the codeword number is zero. Burst numbers count every burst
-whose header field was reached, from 0 after i_rst_n.
+whose header was decoded, in error or not, from 0 after i_rst_n.
 
 Errors and limits
 -----------------

@@ -21,6 +21,7 @@ module cpd_ctl_burst
     input  logic                           i_hdr_ok,
     input  logic                           i_hdr_corrected,
     input  mode_t                          i_hdr_mode,
+    input  logic         [BURST_NUM_W-1:0] i_hdr_burst_num,
     input  logic                           i_drop,
     input  logic         [ CW_COUNT_W-1:0] i_drop_cw_num,
     input  logic                           i_burst_done,
@@ -43,7 +44,6 @@ module cpd_ctl_burst
   burst_state_e                   state_r;
   burst_state_e                   state_nxt;
   logic         [BURST_NUM_W-1:0] burst_num_r;
-  logic         [BURST_NUM_W-1:0] burst_count_r;
   mode_t                          mode_r;
   logic                           dropped_r;
 
@@ -112,7 +112,6 @@ module cpd_ctl_burst
     if (!i_rst_n) begin
       state_r       <= BST_IDLE;
       burst_num_r   <= '0;
-      burst_count_r <= '0;
       mode_r        <= '0;
       dropped_r     <= 1'b0;
     end else if (i_srst) begin
@@ -121,14 +120,13 @@ module cpd_ctl_burst
     end else begin
       state_r <= state_nxt;
       if (follow) begin
-        burst_num_r   <= burst_count_r;
-        burst_count_r <= burst_count_r + 1'b1;
-        dropped_r     <= 1'b0;
+        dropped_r <= 1'b0;
       end else if (drop_record) begin
         dropped_r <= 1'b1;
       end
       if (in_header && i_hdr_done && !i_frame_start) begin
-        mode_r <= i_hdr_mode;
+        mode_r      <= i_hdr_mode;
+        burst_num_r <= i_hdr_burst_num;
       end
     end
   end
@@ -178,7 +176,7 @@ module cpd_ctl_burst
       cnt_cw_dropped_r <= drop_record ? CNT_INC_W'(declared - {1'b0, i_drop_cw_num}) : '0;
 
       event_valid_r <= header_error || truncate || drop_record;
-      event_r.burst_num <= burst_num_r;
+      event_r.burst_num <= header_error ? i_hdr_burst_num : burst_num_r;
       if (header_error) begin
         event_r.rec_type <= REC_HDR_ERROR;
         event_r.m_code   <= i_hdr_mode.m_code;

@@ -169,6 +169,7 @@ module cpd_top
       .i_hdr_ok          (hdr_ok),
       .i_hdr_corrected   (hdr_corrected),
       .i_hdr_mode        (hdr_mode),
+      .i_hdr_burst_num   (burst_num),
       .i_cw_accept       (cw_accept),
       .i_cw_burst_num    (cw_burst_num),
       .i_cw_num          (cw_num),
@@ -511,6 +512,6 @@ module cpd_top
 
   // Phase busy flags and the burst number are not used at this level
   logic unused_status;
-  assign unused_status = ^{inner_busy, outer_busy, crc_busy, burst_num};
+  assign unused_status = ^{inner_busy, outer_busy, crc_busy};
 
 endmodule

@@ -105,6 +105,7 @@ module cpd_ctl_tb
   mode_t hdr_mode = '0;
   logic cw_accept = 1'b0;
   logic [15:0] cw_burst_num = '0;
+  logic [15:0] hdr_burst_num = '0;
   logic [6:0] cw_num = '0;
   logic drop = 1'b0;
   logic [6:0] drop_cw_num = '0;
@@ -177,6 +178,7 @@ module cpd_ctl_tb
       .i_hdr_ok          (hdr_ok),
       .i_hdr_corrected   (hdr_corrected),
       .i_hdr_mode        (hdr_mode),
+      .i_hdr_burst_num   (hdr_burst_num),
       .i_cw_accept       (cw_accept),
       .i_cw_burst_num    (cw_burst_num),
       .i_cw_num          (cw_num),
@@ -296,18 +298,17 @@ module cpd_ctl_tb
     repeat (n) @(negedge clk);
   endtask
 
-  task automatic pulse_frame_start(input bit followed = 1'b1);
+  task automatic pulse_frame_start();
     frame_start = 1'b1;
     field = FIELD_HEADER;
     tick();
     frame_start = 1'b0;
-    if (followed) begin
-      cur_burst = burst_count;
-      burst_count++;
-    end
   endtask
 
   task automatic header(input bit ok, input mode_t mode, input bit corrected = 1'b0);
+    hdr_burst_num = 16'(burst_count);
+    cur_burst = burst_count;
+    burst_count++;
     hdr_done = 1'b1;
     hdr_ok = ok;
     hdr_corrected = corrected;

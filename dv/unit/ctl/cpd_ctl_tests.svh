@@ -48,7 +48,7 @@ task automatic build_table();
   reg_table.push_back('{A_FT_START, ACC_RW, 32'h0, '1});
   reg_table.push_back('{A_FT_ARM, ACC_WO, 32'h0, '0});
   reg_table.push_back('{A_FM_MODE, ACC_RW, 32'h8, 32'h7FF});
-  reg_table.push_back('{A_LOOP_GAIN, ACC_RW, 32'h606, 32'hF0F});
+  reg_table.push_back('{A_LOOP_GAIN, ACC_RW, 32'h808, 32'hF0F});
   reg_table.push_back('{A_LOCK_THR, ACC_RW, 32'h200, 32'hFFFF});
   reg_table.push_back('{A_LOS, ACC_RW, 32'h218, 32'hFFF});
   reg_table.push_back('{A_STATUS, ACC_RO, status_reset(), '0});
@@ -385,7 +385,6 @@ task automatic test_srst();
     u_axil.expect_read(A_ID, 32'h4350_4430);
   join
   u_axil.expect_read(A_STATUS, 32'h2, 32'h7);
-  u_axil.expect_read(A_BURST_NUM, 32'(burst_before));
 
   // The rest of the old records drains and the new burst decodes
   stop_traffic = 1'b0;
@@ -394,6 +393,7 @@ task automatic test_srst();
     mode_t mode;
     mode = '{m_code: M_16, rate: RATE_2_3, count_minus1: 7'd1};
     header(1'b1, mode);
+    u_axil.expect_read(A_BURST_NUM, 32'(burst_before));
     tick(30);
     accept_cw(0);
     tick(30);
