@@ -3,4 +3,7 @@
 // =============================================================================
 
 rtl/acq/cpd_acq_pkg.sv
+rtl/acq/cpd_acq_fold.sv
+rtl/acq/cpd_acq_peak.sv
+rtl/acq/cpd_acq_sync.sv
 rtl/acq/cpd_acq.sv

@@ -32,17 +32,282 @@ module cpd_acq
     output logic                                o_acq_frame
 );
 
-  logic unused_inputs;
-  assign unused_inputs = ^{i_clk, i_rst_n, i_srst, i_fe_valid, i_fe_ts, i_timebase, i_enable,
-                           i_det_min, i_det_bg_mul, i_sync_floor, i_sync_bg_mul, i_sync_window,
-                           i_nco};
+  localparam logic [NCO_W-1:0] SYM_NCO = NCO_W'(FRAME_SYM_SLOTS) << NCO_FRAC_W;
+  localparam int BIN_SHIFT = NCO_FRAC_W - 2;
 
-  assign o_sync_found = 1'b0;
-  assign o_sync_miss = 1'b0;
-  assign o_new_preamble = 1'b0;
-  assign o_acq_preset = 1'b0;
-  assign o_acq_rate = NCO_W'(RATE_NOMINAL);
-  assign o_acq_phase = '0;
-  assign o_acq_frame = 1'b0;
+  // ---------------------------------------------------------------------------
+  // Accepted events
+  // ---------------------------------------------------------------------------
+  logic [FE_LANES-1:0]             ev_valid_r;
+  logic [FE_LANES-1:0][TICK_W-1:0] ev_tick_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ev_valid_r <= '0;
+    end else begin
+      for (int l = 0; l < FE_LANES; l++) begin
+        ev_valid_r[l] <= i_fe_valid[l] && i_enable && !i_srst
+                         && (i_fe_ts[l][TS_W-1:TICK_W] == i_timebase[WIN_W-1:0]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < FE_LANES; l++) begin
+      ev_tick_r[l] <= i_fe_ts[l][TICK_W-1:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Unit state and fold epochs
+  // ---------------------------------------------------------------------------
+  acq_state_e               state_r;
+  logic                     fold_on_r;
+  logic                     restart_r;
+  logic                     second_r;
+  logic                     watch_r;
+  logic       [EPOCH_W-1:0] epoch_r;
+  logic                     preset_r;
+  logic                     new_preamble_r;
+
+  logic                     detect_r;
+  logic                     done_r;
+  logic                     peak_done;
+  logic                     peak_detect;
+  logic                     frame;
+  logic                     miss;
+  logic                     stopped;
+  logic                     fold_start;
+  logic                     fold_watch;
+  logic                     epoch_end;
+  logic                     disable_now;
+
+  assign disable_now = i_srst || !i_enable;
+  assign epoch_end   = fold_on_r && (epoch_r == EPOCH_W'(EPOCH_WINDOWS - 1));
+
+  always_comb begin
+    fold_start = 1'b0;
+    fold_watch = 1'b0;
+    case (state_r)
+      ACQ_IDLE: fold_start = 1'b1;
+      ACQ_SYNC: fold_start = miss || stopped;
+      ACQ_FRAMED: begin
+        fold_start = (i_nco.field == FIELD_PAYLOAD) || (i_nco.field == FIELD_NONE);
+        fold_watch = (i_nco.field == FIELD_PAYLOAD);
+      end
+      default:  fold_start = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || disable_now) begin
+      state_r        <= ACQ_IDLE;
+      fold_on_r      <= 1'b0;
+      restart_r      <= 1'b0;
+      second_r       <= 1'b0;
+      watch_r        <= 1'b0;
+      epoch_r        <= '0;
+      preset_r       <= 1'b0;
+      new_preamble_r <= 1'b0;
+    end else begin
+      preset_r       <= 1'b0;
+      new_preamble_r <= 1'b0;
+      restart_r      <= 1'b0;
+      if (fold_start) begin
+        state_r   <= ACQ_FOLD;
+        fold_on_r <= 1'b1;
+        restart_r <= 1'b1;
+        second_r  <= 1'b0;
+        watch_r   <= fold_watch;
+        epoch_r   <= '0;
+      end else if (state_r == ACQ_FOLD) begin
+        if (i_nco.field == FIELD_NONE) begin
+          watch_r <= 1'b0;
+        end
+        if (epoch_end) begin
+          epoch_r <= '0;
+          if (detect_r && second_r) begin
+            state_r        <= ACQ_SYNC;
+            fold_on_r      <= 1'b0;
+            preset_r       <= 1'b1;
+            new_preamble_r <= watch_r && (i_nco.field != FIELD_NONE);
+          end else begin
+            second_r  <= detect_r;
+            restart_r <= !detect_r;
+          end
+        end else begin
+          epoch_r <= epoch_r + 1'b1;
+        end
+      end else if ((state_r == ACQ_SYNC) && frame) begin
+        state_r <= ACQ_FRAMED;
+      end
+    end
+  end
+
+  // Search outcome of the current epoch
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || disable_now || !fold_on_r || epoch_end) begin
+      detect_r <= 1'b0;
+      done_r   <= 1'b0;
+    end else if (peak_done) begin
+      detect_r <= peak_detect;
+      done_r   <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fold and peak search
+  // ---------------------------------------------------------------------------
+  logic [      HYPS-1:0][BIN_W-1:0] stream;
+  logic [      HYPS-1:0][NCO_W-1:0] phi_nxt;
+  logic                             shift;
+  logic                             side_in;
+  logic                             side_out;
+  logic                             fold_en;
+  logic                             peak_start;
+  logic                             winner_valid;
+  logic [     HYP_W-1:0]            winner_hyp;
+  logic [ BIN_IDX_W-1:0]            winner_bin;
+  logic [SYNC_THR_W-1:0]            sync_thr;
+
+  assign fold_en    = fold_on_r && (epoch_r < EPOCH_W'(FOLD_WINDOWS));
+  assign peak_start = fold_on_r && (epoch_r == EPOCH_W'(FOLD_WINDOWS + 2));
+
+  cpd_acq_fold u_fold (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_restart (restart_r),
+      .i_fold_en (fold_en),
+      .i_ev_valid(ev_valid_r),
+      .i_ev_tick (ev_tick_r),
+      .i_shift   (shift),
+      .i_side_in (side_in),
+      .i_side_out(side_out),
+      .o_stream  (stream),
+      .o_phi_nxt (phi_nxt)
+  );
+
+  cpd_acq_peak u_peak (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_abort       (!fold_on_r),
+      .i_start       (peak_start),
+      .i_stream      (stream),
+      .o_shift       (shift),
+      .o_side_in     (side_in),
+      .o_side_out    (side_out),
+      .i_det_min     (i_det_min),
+      .i_det_bg_mul  (i_det_bg_mul),
+      .i_sync_floor  (i_sync_floor),
+      .i_sync_bg_mul (i_sync_bg_mul),
+      .o_winner_valid(winner_valid),
+      .o_hyp         (winner_hyp),
+      .o_bin         (winner_bin),
+      .o_done        (peak_done),
+      .o_detect      (peak_detect),
+      .o_sync_thr    (sync_thr)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Preset words
+  // ---------------------------------------------------------------------------
+  // The phase runs as an NCO of its own from the winner on, offset by the
+  // peak bin, so that it is ready in the window of the preset.
+  logic [NCO_W-1:0] win_phi_r;
+  logic [NCO_W-1:0] rate_r;
+  logic [NCO_W-1:0] offset_r;
+  logic [NCO_W-1:0] phase_r;
+  logic             load_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_r <= 1'b0;
+    end else begin
+      load_r <= winner_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (winner_valid) begin
+      win_phi_r <= phi_nxt[winner_hyp];
+      rate_r    <= NCO_W'(RATE_NOMINAL + HYP_DELTA[winner_hyp]);
+      offset_r  <= NCO_W'(winner_bin) << BIN_SHIFT;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    logic [NCO_W:0] sum;
+    if (load_r) begin
+      sum = {1'b0, win_phi_r} + {1'b0, rate_r} - {1'b0, offset_r};
+      if (sum[NCO_W]) begin
+        sum = sum + {1'b0, SYM_NCO};
+      end else if (sum >= {1'b0, SYM_NCO}) begin
+        sum = sum - {1'b0, SYM_NCO};
+      end
+    end else begin
+      sum = {1'b0, phase_r} + {1'b0, rate_r};
+      if (sum >= {1'b0, SYM_NCO}) begin
+        sum = sum - {1'b0, SYM_NCO};
+      end
+    end
+    phase_r <= sum[NCO_W-1:0];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sync
+  // ---------------------------------------------------------------------------
+  cpd_acq_sync u_sync (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_abort   (disable_now || (state_r != ACQ_SYNC)),
+      .i_start   (preset_r),
+      .i_thr     (sync_thr),
+      .i_window  (i_sync_window),
+      .i_ev_valid(ev_valid_r),
+      .i_ev_tick (ev_tick_r),
+      .i_nco     (i_nco),
+      .o_frame   (frame),
+      .o_miss    (miss),
+      .o_stopped (stopped)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign o_acq_preset   = preset_r;
+  assign o_acq_rate     = rate_r;
+  assign o_acq_phase    = phase_r;
+  assign o_new_preamble = new_preamble_r;
+  assign o_acq_frame    = frame && (state_r == ACQ_SYNC);
+  assign o_sync_found   = frame && (state_r == ACQ_SYNC);
+  assign o_sync_miss    = miss && (state_r == ACQ_SYNC);
+
+  logic unused_timebase;
+  assign unused_timebase = ^i_timebase[TIMEBASE_W-1:WIN_W];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The search result is in before the epoch ends
+  a_search_in_epoch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || disable_now) epoch_end |-> done_r);
+
+  a_preset_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_acq_preset |-> (o_acq_phase < SYM_NCO));
+
+  a_one_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_acq_preset, o_acq_frame, o_sync_miss}
+  ));
+
+  a_new_preamble_with_preset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_new_preamble |-> o_acq_preset);
+
+  a_epoch_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fold_on_r |-> (epoch_r < EPOCH_W'(EPOCH_WINDOWS)));
+`endif
 
 endmodule

@@ -50,7 +50,7 @@ package cpd_acq_pkg;
   // Sync correlator
   // ---------------------------------------------------------------------------
   localparam int CORR_SYMS = SYNC_SYMS - 1;
-  localparam int CORR_W = 9;
+  localparam int MATCH_W = 9;
   localparam int SYNC_THR_W = 10;
   localparam int EVAL_SLOT = 10;
   localparam int FRAME_SLOT = 14;
