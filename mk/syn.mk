@@ -43,7 +43,7 @@ SYN_RESET_REGS = $(or $(SYN_RESET_REGS_$(DESIGN)),none)
 # -----------------------------------------------------------------------------
 # Flow run, timing and summary
 # -----------------------------------------------------------------------------
-SYN_WORK     = $(CURDIR)/$(SYN_BUILD)/$(DESIGN)
+SYN_WORK     = $(abspath $(SYN_BUILD)/$(DESIGN))
 SYN_RESULTS  = $(SYN_WORK)/results/asap7/$(DESIGN)/base
 SYN_REPORTS  = $(SYN_WORK)/reports/asap7/$(DESIGN)/base
 SYN_FLOW     = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
@@ -56,7 +56,7 @@ synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@test -n "$(SYN_FLIST)" || { echo "synth: no file list for $(DESIGN)"; exit 1; }
 	@mkdir -p $(SYN_WORK)
-	git rev-parse --short HEAD > $(SYN_WORK)/commit.txt; git status --short rtl >> $(SYN_WORK)/commit.txt
+	-{ git rev-parse --short HEAD && git status --short rtl; } > $(SYN_WORK)/commit.txt 2>&1
 	TMPDIR=/tmp $(SYN_FLOW) synth
 	$(SYN_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p' > $(SYN_WORK)/wc_libs.txt
 	SYN_LIBS="$$(cat $(SYN_WORK)/wc_libs.txt)" SYN_NETLIST=$(SYN_RESULTS)/1_2_yosys.v \
