@@ -76,7 +76,7 @@ def main():
     targets = list(dict.fromkeys(args.targets))
     if not targets:
         print("no test targets in TESTS")
-        print("0 passed, 1 failed")
+        print("0 passed, 0 failed")
         return 1
 
     known = read_known_failures(args.known_failures)
