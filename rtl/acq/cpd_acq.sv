@@ -73,6 +73,7 @@ module cpd_acq
   logic                     detect_r;
   logic                     done_r;
   logic                     peak_done;
+  logic                     outcome;
   logic                     peak_detect;
   logic                     frame;
   logic                     miss;
@@ -84,6 +85,7 @@ module cpd_acq
 
   assign disable_now = i_srst || !i_enable;
   assign epoch_end   = fold_on_r && (epoch_r == EPOCH_W'(EPOCH_WINDOWS - 1));
+  assign outcome     = peak_done ? peak_detect : detect_r;
 
   always_comb begin
     fold_start = 1'b0;
@@ -126,14 +128,14 @@ module cpd_acq
         end
         if (epoch_end) begin
           epoch_r <= '0;
-          if (detect_r && second_r) begin
+          if (outcome && second_r) begin
             state_r        <= ACQ_SYNC;
             fold_on_r      <= 1'b0;
             preset_r       <= 1'b1;
             new_preamble_r <= watch_r && (i_nco.field != FIELD_NONE);
           end else begin
-            second_r  <= detect_r;
-            restart_r <= !detect_r;
+            second_r  <= outcome;
+            restart_r <= !outcome;
           end
         end else begin
           epoch_r <= epoch_r + 1'b1;
@@ -292,7 +294,7 @@ module cpd_acq
 `ifndef SYNTHESIS
   // The search result is in before the epoch ends
   a_search_in_epoch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || disable_now) epoch_end |-> done_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || disable_now) epoch_end |-> (done_r || peak_done));
 
   a_preset_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_acq_preset |-> (o_acq_phase < SYM_NCO));

@@ -1,0 +1,327 @@
+#!/usr/bin/env python3
+# =============================================================================
+# acq_case.py : acquisition cases, photon streams and result checks
+# =============================================================================
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+
+from cpd_model import code, photon  # noqa: E402
+
+import acq_ref  # noqa: E402
+
+FE_LANES       = 8
+TICKS_PER_WIN  = 128
+ENABLE_CYCLE   = 8
+FIELD_NONE     = 0
+FIELD_PAYLOAD  = 5
+FRAME_SLOTS    = 20
+MARKER_31      = (code.PREAMBLE_SYMS + 31) * FRAME_SLOTS
+PHASE_TOL      = 0.5
+FRAME_LOW      = 10.0 - 0.75
+FRAME_HIGH     = 19.0 + 0.75
+
+
+# -----------------------------------------------------------------------------
+# Bursts
+# -----------------------------------------------------------------------------
+def payload(m_code, rng, symbols=None, zero=False, codewords=1):
+    """Codewords of scrambled user data, or a short run of random symbols."""
+    if symbols is not None:
+        return [rng.integers(0, code.m_of(m_code), symbols)]
+    out = []
+    for _ in range(codewords):
+        user = np.zeros(code.k_of(2), dtype=np.uint8) if zero else code.random_user_bits(rng, 2)
+        out.append(code.encode_codeword(user, m_code, 2))
+    return out
+
+
+def burst(m_code, cws, gap=0, keep=None, marker=True, count=None):
+    pulses, lengths = code.burst_symbols(m_code, 2, cws, count=count)
+    if not marker:
+        first = code.PREAMBLE_SYMS
+        pulses[first:first + code.SYNC_SYMS] = 0
+    if keep is not None:
+        pulses, lengths = pulses[:keep], lengths[:keep]
+    return photon.Burst(sym_slots=lengths, pulse=pulses, gap_before=gap)
+
+
+def frame_symbols():
+    return code.PREAMBLE_SYMS + code.SYNC_SYMS + code.HEADER_SYMS + code.PAD_SYMS
+
+
+# -----------------------------------------------------------------------------
+# Cases
+# -----------------------------------------------------------------------------
+def build(case, seed):
+    """Returns bursts, link, lead slots, start tick fraction, mode, tail and notes."""
+    rng = photon.named_rng(f"acq-{case}-{seed}")
+    link = photon.Link(ns=2.0, nb=0.05, ppm=0.0)
+    lead = int(rng.integers(0, 8000))
+    mode = 0
+    tail = 2000
+    expect = {"frames": 1, "misses": 0, "new": 0}
+    if case == "ppm0":
+        bursts = [burst(0, payload(0, rng, symbols=400))]
+    elif case in ("ppm_pos", "ppm_neg"):
+        link.ppm = 50.0 if case == "ppm_pos" else -50.0
+        bursts = [burst(0, payload(0, rng, symbols=400))]
+    elif case in ("slip_pos", "slip_neg"):
+        link.ppm = 50.0 if case == "slip_pos" else -50.0
+        lead = -1
+        bursts = [burst(0, payload(0, rng, symbols=400))]
+    elif case == "full8":
+        link.ns, link.nb = 3.0, 1.2
+        bursts = [burst(0, payload(0, rng, symbols=400))]
+    elif case == "nb0":
+        link.nb = 0.0
+        link.ppm = float(rng.uniform(-50, 50))
+        bursts = [burst(0, payload(0, rng, symbols=400))]
+    elif case == "bgonly":
+        bursts = [photon.Burst(sym_slots=np.full(4000, 20), pulse=np.full(4000, -1))]
+        expect = {"frames": 0, "misses": None, "new": 0}
+    elif case == "miss":
+        bursts = [burst(0, payload(0, rng, symbols=400), marker=False)]
+        expect = {"frames": 0, "misses": None, "new": 0}
+    elif case.startswith("watch"):
+        mode = {"watch16": 0, "watch32": 1, "watch64": 2, "watch128": 3}[case]
+        link.ppm = float(rng.uniform(-50, 50))
+        bursts = [burst(mode, payload(mode, rng, zero=True))]
+        tail = 256
+    elif case == "stop":
+        mode = 3
+        link.ppm = float(rng.uniform(-50, 50))
+        first = burst(3, payload(3, rng), count=4, keep=frame_symbols() + 1200)
+        second = burst(0, payload(0, rng, symbols=400), gap=256)
+        bursts = [first, second]
+        expect = {"frames": 2, "misses": 0, "new": 1}
+    elif case.startswith("accept"):
+        link.ppm = float(rng.uniform(-50, 50))
+        bursts = [burst(0, payload(0, rng, symbols=200))]
+        tail = 200
+    elif case.startswith("bgaccept"):
+        bursts = [photon.Burst(sym_slots=np.full(1500, 20), pulse=np.full(1500, -1))]
+        expect = {"frames": 0, "misses": None, "new": 0}
+        tail = 0
+    else:
+        raise SystemExit(f"unknown case {case}")
+    return rng, bursts, link, lead, mode, tail, expect
+
+
+def slip_lead(link, enable_cycle):
+    """Lead that puts the preamble pulse just across the fold symbol edge.
+
+    At +50 ppm the pulse moves earlier against the nominal fold, at -50 ppm
+    later, so it starts 0.15 slot after or before the edge and slips across
+    it during the fold.
+    """
+    fold_tick = (enable_cycle + 1) * TICKS_PER_WIN
+    position = 0.15 if link.ppm > 0 else 19.85
+    return fold_tick + int(round(position * 16)) + 40 * 320
+
+
+def generate(case, seed):
+    rng, bursts, link, lead, mode, tail, expect = build(case, seed)
+    if lead < 0:
+        first_tick = slip_lead(link, ENABLE_CYCLE)
+        lead_slots = 0
+    else:
+        first_tick = 200 * TICKS_PER_WIN + lead * 16 + float(rng.random()) * 16
+        lead_slots = lead + 100
+    stream = photon.generate(bursts, link, rng, first_tick, tail_slots=tail, lead_slots=lead_slots)
+    stream = photon.scatter_lanes(stream, rng)
+    return stream, mode, expect, link
+
+
+# -----------------------------------------------------------------------------
+# Files for the testbench
+# -----------------------------------------------------------------------------
+def write_case(out, stream, mode, settings, rng):
+    os.makedirs(out, exist_ok=True)
+    ncycles = stream.total_cycles + 64
+    with open(os.path.join(out, "config.txt"), "w") as f:
+        f.write(f"{ncycles} {ENABLE_CYCLE} {mode} {settings.det_min} {settings.det_bg_mul} "
+                f"{settings.sync_floor} {settings.sync_bg_mul} {settings.sync_window}\n")
+    stamps = photon.timestamp(stream.ticks)
+    with open(os.path.join(out, "events.txt"), "w") as f:
+        order = np.flatnonzero(np.diff(stream.cycles, prepend=-1) != 0)
+        bounds = np.append(order, stream.cycles.size)
+        for begin, end in zip(bounds[:-1], bounds[1:]):
+            lane_ts = rng.integers(0, 1 << 20, FE_LANES)
+            mask = 0
+            for k in range(begin, end):
+                lane = int(stream.lanes[k])
+                mask |= 1 << lane
+                lane_ts[lane] = stamps[k]
+            fields = " ".join(f"{int(v):05x}" for v in lane_ts)
+            f.write(f"{int(stream.cycles[begin]):x} {mask:02x} {fields}\n")
+        f.write("ffffffff 00 " + " ".join(["00000"] * FE_LANES) + "\n")
+    return ncycles
+
+
+# -----------------------------------------------------------------------------
+# Checks against the reference and the transmitted timing
+# -----------------------------------------------------------------------------
+def read_log(path):
+    rows = []
+    with open(path) as f:
+        for line in f:
+            parts = line.split()
+            if parts:
+                rows.append((parts[0], [int(x, 0) for x in parts[1:]]))
+    return rows
+
+
+class FieldLog:
+    def __init__(self, rows):
+        self.changes = [(v[0], v[1]) for k, v in rows if k == "field"]
+
+    def value(self, cycle):
+        current = FIELD_NONE
+        for c, v in self.changes:
+            if c > cycle:
+                break
+            current = v
+        return current
+
+    def first(self, after, values):
+        for c, v in self.changes:
+            if c > after and v in values:
+                return c
+        return None
+
+    def none_between(self, first, last):
+        if self.value(first) == FIELD_NONE:
+            return True
+        return any(first <= c <= last and v == FIELD_NONE for c, v in self.changes)
+
+
+def truth_position(stream, cycle):
+    return float(photon.slot_phase(stream, [cycle])[0])
+
+
+def check(stream, expect, settings, log_rows, ncycles, quiet=False):
+    errors = []
+    fields = FieldLog(log_rows)
+    evs = [(k, v) for k, v in log_rows if k in ("preset", "frame", "found", "miss")]
+    events = acq_ref.Events(stream.cycles, stream.ticks % TICKS_PER_WIN)
+    fold_start = ENABLE_CYCLE + 1
+    watch = False
+    index = 0
+    frames = misses = news = 0
+    report = []
+
+    def take():
+        nonlocal index
+        if index < len(evs):
+            index += 1
+            return evs[index - 1]
+        return None
+
+    while True:
+        pred = acq_ref.run_fold(events, fold_start, ncycles - 4, settings)
+        got = take()
+        if pred is None:
+            if got is not None:
+                errors.append(f"unexpected {got[0]} in cycle {got[1][0]}, the reference finds no preamble")
+            break
+        if got is None or got[0] != "preset":
+            errors.append(f"expected a preset in window {pred.window}, got {got}")
+            break
+        cycle, rate, phase, new, thr = got[1]
+        want_new = int(watch and not fields.none_between(fold_start, pred.window - 1))
+        want = (pred.window, pred.rate, pred.phase, want_new, pred.threshold)
+        if tuple(got[1]) != want:
+            errors.append(f"preset: got cycle {cycle} rate {rate:08x} phase {phase:08x} new {new} "
+                          f"thr {thr}, expected cycle {want[0]} rate {want[1]:08x} "
+                          f"phase {want[2]:08x} new {want[3]} thr {want[4]}")
+            break
+        news += new
+        slot = truth_position(stream, cycle)
+        burst = max([b for b in stream.burst_first if b <= slot + 40] or [stream.burst_first[0]])
+        true_phase = (slot - burst) % FRAME_SLOTS
+        diff = (phase / acq_ref.ONE_SLOT - true_phase + 10) % 20 - 10
+        report.append(f"preset cycle {cycle} hyp {pred.hyp} bin {pred.bin} thr {thr} "
+                      f"phase error {diff:+.3f} slot, preamble symbol {(slot - burst) / 20:.0f}")
+        if abs(diff) > PHASE_TOL and (slot - burst) / 20 < code.PREAMBLE_SYMS:
+            errors.append(f"preset phase {phase / acq_ref.ONE_SLOT:.3f} against true {true_phase:.3f}")
+
+        got = take()
+        if got is None:
+            errors.append("no frame or miss after the preset")
+            break
+        if got[0] == "frame":
+            frame_cycle = got[1][0]
+            found = take()
+            if found is None or found[0] != "found" or found[1][0] != frame_cycle:
+                errors.append(f"o_sync_found not with the frame pulse in cycle {frame_cycle}")
+                break
+            frames += 1
+            slot = truth_position(stream, frame_cycle)
+            marks = [slot - (b + MARKER_31) for b in stream.burst_first]
+            best = min(marks, key=abs)
+            report.append(f"frame cycle {frame_cycle} at slot {best:.3f} of marker symbol 31")
+            if not FRAME_LOW <= best <= FRAME_HIGH:
+                errors.append(f"frame pulse in cycle {frame_cycle} lies at slot {best:.3f} "
+                              f"of marker symbol 31, not in 10 to 19")
+            restart = fields.first(frame_cycle, (FIELD_PAYLOAD, FIELD_NONE))
+            if restart is None:
+                break
+            watch = fields.value(restart) == FIELD_PAYLOAD
+            fold_start = restart + 1
+        elif got[0] == "miss":
+            misses += 1
+            report.append(f"sync miss in cycle {got[1][0]}")
+            fold_start = got[1][0] + 1
+            watch = False
+        else:
+            errors.append(f"expected a frame or miss, got {got}")
+            break
+
+    if expect["frames"] is not None and frames != expect["frames"]:
+        errors.append(f"{frames} frame pulses, expected {expect['frames']}")
+    if expect["misses"] is not None and misses != expect["misses"]:
+        errors.append(f"{misses} sync misses, expected {expect['misses']}")
+    if news != expect["new"]:
+        errors.append(f"{news} new-preamble reports, expected {expect['new']}")
+    if not quiet:
+        for line in report:
+            print(line)
+    return errors
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("command", choices=("gen", "check"))
+    parser.add_argument("--case", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    settings = acq_ref.Settings()
+    stream, mode, expect, link = generate(args.case, args.seed)
+    if args.command == "gen":
+        rng = photon.named_rng(f"acq-lanes-{args.case}-{args.seed}")
+        write_case(args.out, stream, mode, settings, rng)
+        return 0
+    ncycles = stream.total_cycles + 64
+    rows = read_log(os.path.join(args.out, "log.txt"))
+    if not any(k == "end" for k, _ in rows):
+        print(f"FAIL {args.case}: the simulation did not finish")
+        return 1
+    errors = check(stream, expect, settings, rows, ncycles)
+    for e in errors:
+        print("ERROR:", e)
+    print(f"{'PASS' if not errors else 'FAIL'} {args.case} seed {args.seed} ({link.ppm:+.1f} ppm)")
+    return 1 if errors else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,187 @@
+# =============================================================================
+# acq_ref.py : fold, peak search and sync reference of the acquisition chapter
+# =============================================================================
+
+from dataclasses import dataclass
+
+import numpy as np
+
+# -----------------------------------------------------------------------------
+# Chapter constants
+# -----------------------------------------------------------------------------
+ONE_SLOT      = 1 << 24
+SYM_NCO       = 20 * ONE_SLOT
+BIN_SHIFT     = 22
+TICK_STEP     = 1 << 20
+HALF_TICK     = 1 << 19
+HYPS          = 9
+BINS          = 80
+BIN_MAX       = 1023
+FOLD_WINDOWS  = 320
+EPOCH_WINDOWS = 416
+NOMINAL_RATE  = 0x0800_0000
+HYP_DELTA     = (-6711, -5033, -3355, -1678, 0, 1678, 3355, 5033, 6711)
+RATES         = tuple(NOMINAL_RATE + d for d in HYP_DELTA)
+SEARCH_ORDER  = list(range(2, BINS)) + [0, 1]
+BG_SHARE      = 57
+SYNC_TABLE    = (10, 15, 9, 3, 6, 2, 5, 9, 14, 15, 15, 12, 5, 4, 7, 13,
+                 11, 7, 14, 3, 11, 7, 12, 13, 4, 10, 5, 14, 15, 3, 9, 3)
+CORR_SYMS     = 31
+EVAL_SLOT     = 10
+FRAME_SLOT    = 14
+COUNT_MAX     = 15
+
+
+@dataclass
+class Settings:
+    det_min:     int = 32
+    det_bg_mul:  int = 16
+    sync_floor:  int = 48
+    sync_bg_mul: int = 14
+    sync_window: int = 400
+
+
+@dataclass
+class Search:
+    end_window: int
+    detect:     bool
+    hyp:        int
+    bin:        int
+    peak:       int
+    background: int
+    share:      int
+    signal:     int
+    threshold:  int
+
+
+@dataclass
+class Preset:
+    window:    int
+    rate:      int
+    phase:     int
+    hyp:       int
+    bin:       int
+    threshold: int
+    fold_start: int
+
+
+# -----------------------------------------------------------------------------
+# Events by window
+# -----------------------------------------------------------------------------
+class Events:
+    def __init__(self, windows, ticks):
+        order = np.argsort(windows, kind="stable")
+        self.windows = np.asarray(windows, dtype=np.int64)[order]
+        self.ticks = np.asarray(ticks, dtype=np.int64)[order]
+
+    def span(self, first, last):
+        """Events of windows first .. last - 1."""
+        lo = np.searchsorted(self.windows, first, side="left")
+        hi = np.searchsorted(self.windows, last, side="left")
+        return self.windows[lo:hi], self.ticks[lo:hi]
+
+
+# -----------------------------------------------------------------------------
+# Fold
+# -----------------------------------------------------------------------------
+def hyp_phase(hyp, fold_start, window):
+    """NCO position of a hypothesis at tick 0 of a window."""
+    return ((window - fold_start) * RATES[hyp]) % SYM_NCO
+
+
+def fold_counts(events, fold_start, first, last):
+    """Unsaturated bin counts of windows first .. last - 1."""
+    windows, ticks = events.span(first, last)
+    counts = np.zeros((HYPS, BINS), dtype=np.int64)
+    for h in range(HYPS):
+        phi = ((windows - fold_start) * RATES[h]) % SYM_NCO
+        pos = phi + ticks * TICK_STEP + HALF_TICK
+        pos = np.where(pos >= SYM_NCO, pos - SYM_NCO, pos)
+        counts[h] = np.bincount(pos >> BIN_SHIFT, minlength=BINS)[:BINS]
+    return counts
+
+
+def peak_search(bins, settings, end_window=0):
+    """Peak, background, signal, decision and sync threshold of one fold."""
+    bins = np.minimum(bins, BIN_MAX)
+    roll = [np.roll(bins, -k, axis=1) for k in range(-2, 6)]
+    sum4 = roll[2] + roll[3] + roll[4] + roll[5]
+    sum8 = sum(roll)
+    total = bins.sum(axis=1)
+    best = None
+    for h in range(HYPS):
+        row = sum4[h][SEARCH_ORDER]
+        b = SEARCH_ORDER[int(np.argmax(row))]
+        if best is None or sum4[h][b] > sum4[best[0]][best[1]]:
+            best = (h, b)
+    h, b = best
+    peak = int(sum4[h][b])
+    background = int(total[h] - sum8[h][b])
+    share = (BG_SHARE * background) >> 10
+    signal = max(peak - share, 0)
+    detect = signal >= settings.det_min and 16 * signal >= settings.det_bg_mul * share
+    threshold = max((signal * settings.sync_floor) >> 10,
+                    (background * settings.sync_bg_mul) >> 10)
+    return Search(end_window, detect, h, b, peak, background, share, signal,
+                  min(threshold, 1023))
+
+
+def run_fold(events, fold_start, limit, settings, log=None):
+    """Epochs from a fold start until a preset or the window limit."""
+    epoch = fold_start
+    bins = np.zeros((HYPS, BINS), dtype=np.int64)
+    second = False
+    while epoch + EPOCH_WINDOWS <= limit:
+        bins = bins + fold_counts(events, fold_start, epoch, epoch + FOLD_WINDOWS)
+        bins = np.minimum(bins, BIN_MAX)
+        result = peak_search(bins, settings, epoch + FOLD_WINDOWS)
+        if log is not None:
+            log.append(result)
+        nxt = epoch + EPOCH_WINDOWS
+        if result.detect and second:
+            phase = (hyp_phase(result.hyp, fold_start, nxt) - (result.bin << BIN_SHIFT)) % SYM_NCO
+            return Preset(nxt, RATES[result.hyp], phase, result.hyp, result.bin,
+                          result.threshold, fold_start)
+        if result.detect:
+            second = True
+        else:
+            second = False
+            bins[:] = 0
+            fold_start = nxt
+        epoch = nxt
+    return None
+
+
+# -----------------------------------------------------------------------------
+# Sync on an open-loop NCO
+# -----------------------------------------------------------------------------
+def sync_open_loop(events, preset, settings, limit):
+    """Sync search with the preset NCO and no loop correction.
+
+    Returns ('frame', window of the frame pulse, Sync symbol found) or
+    ('miss', window, symbols) or None when the limit comes first.
+    """
+    t0 = preset.window
+    syms = settings.sync_window + 2
+    last = min(limit, t0 + (syms + 2) * 20 * ONE_SLOT // preset.rate + 4)
+    windows, ticks = events.span(t0, last)
+    start = preset.phase + (windows - t0) * preset.rate
+    pos = start + ticks * TICK_STEP + HALF_TICK
+    sym = pos // SYM_NCO - 1
+    slot = (pos % SYM_NCO) >> 24
+    keep = (sym >= 0) & (sym < syms) & (slot < 16)
+    counts = np.zeros((syms, 16), dtype=np.int64)
+    np.add.at(counts, (sym[keep], slot[keep]), 1)
+    counts = np.minimum(counts, COUNT_MAX)
+    for s in range(settings.sync_window):
+        match = 0
+        for i in range(CORR_SYMS):
+            k = s - 30 + i
+            if k >= 0:
+                match += counts[k][SYNC_TABLE[i]]
+        if match >= preset.threshold:
+            target = (s + 1) * SYM_NCO + FRAME_SLOT * ONE_SLOT
+            offset = target - preset.phase
+            u = t0 + -(-offset // preset.rate)
+            return ("frame", u + 2, s)
+    return ("miss", None, settings.sync_window)

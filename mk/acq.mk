@@ -1,0 +1,47 @@
+# =============================================================================
+# acq.mk : acquisition unit tests and acceptance runs
+# =============================================================================
+
+ACQ_BUILD  := $(BUILD_DIR)/acq
+ACQ_BIN    := $(ACQ_BUILD)/obj/tb_acq
+ACQ_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+              -CFLAGS -O1 -j 2 --top-module tb_acq
+ACQ_SRC    := $(shell cat rtl/acq/acq.f rtl/ingest/ingest.f rtl/track/track.f | grep -v '^//') \
+              dv/unit/acq/tb_acq.sv dv/unit/acq/acq_tb.f
+ACQ_CASES  := ppm0 ppm_pos ppm_neg slip_pos slip_neg full8 nb0 bgonly miss \
+              watch16 watch32 watch64 watch128 stop
+ACQ_TESTS  := $(addprefix test-acq-,$(ACQ_CASES)) test-acq-accept-subset
+
+TESTS += $(ACQ_TESTS)
+
+.PHONY: $(ACQ_TESTS) acq-acceptance
+
+# -----------------------------------------------------------------------------
+# Testbench build
+# -----------------------------------------------------------------------------
+$(ACQ_BIN): $(ACQ_SRC)
+	@mkdir -p $(ACQ_BUILD)/obj
+	$(VERILATOR) $(ACQ_VFLAGS) --Mdir $(ACQ_BUILD)/obj -f dv/unit/acq/acq_tb.f -o tb_acq \
+	  > $(ACQ_BUILD)/build.log 2>&1 || { cat $(ACQ_BUILD)/build.log; exit 1; }
+
+# -----------------------------------------------------------------------------
+# Directed cases, checked against the chapter reference and the sent timing
+# -----------------------------------------------------------------------------
+$(addprefix test-acq-,$(ACQ_CASES)): test-acq-%: $(ACQ_BIN)
+	$(PYTHON) dv/unit/acq/acq_case.py gen --case $* --out $(ACQ_BUILD)/cases/$*
+	$(ACQ_BIN) +case=$(ACQ_BUILD)/cases/$* > $(ACQ_BUILD)/cases/$*/sim.log 2>&1 || \
+	  { cat $(ACQ_BUILD)/cases/$*/sim.log; exit 1; }
+	$(PYTHON) dv/unit/acq/acq_case.py check --case $* --out $(ACQ_BUILD)/cases/$*
+
+# -----------------------------------------------------------------------------
+# Acceptance: ns = 2, nb = 0.05, offsets across +-50 ppm
+# -----------------------------------------------------------------------------
+# CI runs seeds 1 to 8 of both sets through the RTL. acq-acceptance runs all
+# 200 of each through the reference and the RTL.
+test-acq-accept-subset: $(ACQ_BIN)
+	$(PYTHON) dv/unit/acq/acq_accept.py --sim $(ACQ_BIN) --out $(ACQ_BUILD)/accept-subset \
+	  --bursts 8 --background 8 --rtl 8
+
+acq-acceptance: $(ACQ_BIN)
+	$(PYTHON) dv/unit/acq/acq_accept.py --sim $(ACQ_BIN) --out $(ACQ_BUILD)/accept \
+	  --bursts 200 --background 200 --rtl 200 --jobs 2
