@@ -17,28 +17,54 @@ INNER_CASES  := m16_easy:16:2/3:2.4 m16_hard:16:2/3:1.2 \
 
 TESTS += test-inner
 
-.PHONY: test-inner inner-cases
+.PHONY: test-inner
 
 # -----------------------------------------------------------------------------
 # Inner phases, bit exact against the decoder model
 # -----------------------------------------------------------------------------
-inner-cases:
+INNER_STAMP  := $(INNER_BUILD)/cases/written
+
+$(INNER_STAMP): dv/model/dump_dec_case.py $(wildcard dv/model/cpd_model/*.py) mk/inner.mk
 	@mkdir -p $(INNER_BUILD)/cases
+	@rm -f $@
 	@for c in $(INNER_CASES); do \
 	  IFS=: read name m rate ns <<< "$$c"; \
 	  $(INNER_DUMP) --name $$name --m $$m --rate $$rate --ns $$ns || exit 1; \
 	done
+	@touch $@
 
 $(INNER_BUILD)/tb/cpd_inner_tb: $(INNER_RTL) dv/unit/inner/cpd_inner_tb.sv
 	@mkdir -p $(INNER_BUILD)/tb
 	$(VERILATOR) $(INNER_VFLAGS) --top-module cpd_inner_tb --Mdir $(INNER_BUILD)/tb \
 	  $(INNER_RTL) dv/unit/inner/cpd_inner_tb.sv -o cpd_inner_tb
 
-test-inner: inner-cases $(INNER_BUILD)/tb/cpd_inner_tb
+test-inner: $(INNER_STAMP) $(INNER_BUILD)/tb/cpd_inner_tb
 	@fail=0; for c in $(INNER_CASES); do \
 	  name=$${c%%:*}; \
 	  $(INNER_BUILD)/tb/cpd_inner_tb +case=$(INNER_BUILD)/cases/$$name +verilator+rand+reset+2 +srst_at=200 \
 	    > $(INNER_BUILD)/$$name.log 2>&1; \
 	  grep -E "^(INFO|PASS|FAIL|ERROR)" $(INNER_BUILD)/$$name.log | grep -v "image matches"; \
 	  grep -q "^PASS" $(INNER_BUILD)/$$name.log || fail=1; \
+	done; exit $$fail
+
+# -----------------------------------------------------------------------------
+# The same engines in the MAX_M = 64 build
+# -----------------------------------------------------------------------------
+INNER_CASES_64 := m16_easy m64_hard
+
+TESTS += test-inner-max64
+
+.PHONY: test-inner-max64
+
+$(INNER_BUILD)/tb64/cpd_inner_tb: $(INNER_RTL) dv/unit/inner/cpd_inner_tb.sv
+	@mkdir -p $(INNER_BUILD)/tb64
+	$(VERILATOR) $(INNER_VFLAGS) -GMAX_M=64 --top-module cpd_inner_tb --Mdir $(INNER_BUILD)/tb64 \
+	  $(INNER_RTL) dv/unit/inner/cpd_inner_tb.sv -o cpd_inner_tb
+
+test-inner-max64: $(INNER_STAMP) $(INNER_BUILD)/tb64/cpd_inner_tb
+	@fail=0; for name in $(INNER_CASES_64); do \
+	  $(INNER_BUILD)/tb64/cpd_inner_tb +case=$(INNER_BUILD)/cases/$$name +verilator+rand+reset+2 \
+	    > $(INNER_BUILD)/max64_$$name.log 2>&1; \
+	  grep -E "^(PASS|FAIL|ERROR)" $(INNER_BUILD)/max64_$$name.log; \
+	  grep -q "^PASS" $(INNER_BUILD)/max64_$$name.log || fail=1; \
 	done; exit $$fail

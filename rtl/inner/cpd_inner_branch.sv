@@ -7,6 +7,8 @@ module cpd_inner_branch
   import cpd_inner_pkg::*;
 (
     input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic                              i_check,
     input  m_code_e                           i_m_code,
     input  logic       [    CHUNK_W-1:0]      i_chunk,
     input  logic                              i_first,
@@ -162,5 +164,28 @@ module cpd_inner_branch
   always_ff @(posedge i_clk) begin
     acc_r <= acc_nxt;
   end
+
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  logic [FIRST_DELAY:0] check_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_r <= '0;
+    end else begin
+      check_r <= {check_r[FIRST_DELAY-1:0], i_check};
+    end
+  end
+
+  for (genvar s = 0; s < 2; s++) begin : g_check_start
+    for (genvar e = 0; e < 2; e++) begin : g_check_end
+      a_gamma_range :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[FIRST_DELAY] |->
+          (int'(acc_r[s][e]) >= GAMMA_MIN && int'(acc_r[s][e]) <= GAMMA_MAX));
+    end
+  end
+`endif
 
 endmodule

@@ -311,6 +311,8 @@ module cpd_inner_engine
 
   cpd_inner_branch u_fwd_branch (
       .i_clk   (i_clk),
+      .i_rst_n (!flush),
+      .i_check (fwd_tok[FWD_IN].valid && fwd_tok[FWD_IN].last),
       .i_m_code(i_m_code),
       .i_chunk (fwd_tok[FWD_IN].chunk),
       .i_first (fwd_tok[FWD_IN].first),
@@ -335,6 +337,7 @@ module cpd_inner_engine
 
   cpd_inner_recur u_alpha (
       .i_clk       (i_clk),
+      .i_rst_n     (!flush),
       .i_load      (i_clear),
       .i_load_value(alpha_load),
       .i_direct    ({fwd_gamma[0][1], fwd_gamma[0][0]}),
@@ -390,6 +393,8 @@ module cpd_inner_engine
 
   cpd_inner_branch u_bwd_branch (
       .i_clk   (i_clk),
+      .i_rst_n (!flush),
+      .i_check (bwd_tok[BWD_IN].valid && bwd_tok[BWD_IN].last),
       .i_m_code(i_m_code),
       .i_chunk (bwd_tok[BWD_IN].chunk),
       .i_first (bwd_tok[BWD_IN].first),
@@ -418,6 +423,7 @@ module cpd_inner_engine
 
   cpd_inner_recur u_beta (
       .i_clk       (i_clk),
+      .i_rst_n     (!flush),
       .i_load      (1'b0),
       .i_load_value('0),
       .i_direct    ({bwd_gamma[1][0], bwd_gamma[0][0]}),
@@ -547,6 +553,13 @@ module cpd_inner_engine
   assert property (@(posedge i_clk) disable iff (flush)
       !(alpha_step && alpha_rd_en &&
         fwd_tok[FWD_REC].step[WB_ADDR_W-1:0] == bwd_tok[EXT_IN-1].step[WB_ADDR_W-1:0]));
+  for (genvar k = 0; k < SYM_BITS_MAX; k++) begin : g_check_prior
+    a_prior_range :
+    assert property (@(posedge i_clk) disable iff (flush)
+        (fwd_tok[FWD_IN].valid && fwd_tok[FWD_IN].first) |-> (int'($signed(
+        fwd_llr_r[k]
+    )) >= -LLR_MAX));
+  end
   a_write_overlap :
   assert property (@(posedge i_clk) disable iff (flush) !(write_low && write_high_r));
 `endif

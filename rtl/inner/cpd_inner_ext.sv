@@ -362,4 +362,17 @@ module cpd_inner_ext
   assign o_valid = tok_r[STAGES-1].valid && tok_r[STAGES-1].last;
   assign o_tail  = tok_r[STAGES-1].tail;
 
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  // Every bit of a symbol has candidates of both values
+  for (genvar k = 0; k < SYM_BITS_MAX; k++) begin : g_check_bit
+    a_both_values :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (tok_r[STAGES-2].valid && tok_r[STAGES-2].last && k < base + LOW_BITS) |->
+        (held_r[k][0] && held_r[k][1]));
+  end
+`endif
+
 endmodule

@@ -28,6 +28,8 @@ package cpd_inner_pkg;
   localparam int E_W = 8;
   localparam int GAMMA_W = 10;
   localparam int MU_W = 12;
+  localparam int GAMMA_MIN = -217;
+  localparam int GAMMA_MAX = 310;
 
   typedef logic signed [LLR_W-1:0] llr_t;
   typedef logic signed [SM_W-1:0] sm_t;

@@ -7,6 +7,7 @@ module cpd_inner_recur
   import cpd_inner_pkg::*;
 (
     input  logic         i_clk,
+    input  logic         i_rst_n,
     input  logic         i_load,
     input  sm_t          i_load_value,
     input  gamma_t [1:0] i_direct,
@@ -94,5 +95,13 @@ module cpd_inner_recur
 
   assign o_metric_in  = metric_in;
   assign o_metric_out = sat_sm(metric_sum);
+
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  a_load_or_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_load && i_step));
+`endif
 
 endmodule
