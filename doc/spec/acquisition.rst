@@ -78,10 +78,10 @@ symbols at the nominal rate. The second epoch is needed for the rate. A
 fold of one epoch finds a preamble that covers only part of it, but
 separates the rate hypotheses poorly.
 
-A fold starts in the first window in which i_enable is sampled high after
-i_rst_n, the soft reset or a low i_enable, in the window after a sync miss,
-and in the window after the first cycle in which the field of cpd_track
-reads Payload.
+A fold starts in the window after the first cycle in which i_enable is
+sampled high after i_rst_n, the soft reset or a low i_enable. It also
+starts in the window after a sync miss, and in the window after the first
+cycle in which the field of cpd_track reads Payload.
 
 Peak search
 -----------
@@ -189,8 +189,9 @@ Sync miss
 ^^^^^^^^^
 
 When D(s) stays below Y for Sync symbols 0 to i_sync_window − 1,
-o_sync_miss is asserted two cycles after the evaluation of the last of
-them, and a new fold starts in the next window. cpd_ctl counts the miss and
+o_sync_miss is asserted in the cycle in which the time base reads v + 2,
+where v is the window in which the last of them is evaluated. A new fold
+starts in the next window. cpd_ctl counts the miss and
 stays in its search state. When the NCO of cpd_track stops before the sync
 is found, a new fold starts without an event.
 

@@ -52,7 +52,7 @@ def burst(m_code, cws, gap=0, keep=None, marker=True, count=None):
 
 
 def frame_symbols():
-    return code.PREAMBLE_SYMS + code.SYNC_SYMS + code.HEADER_SYMS + code.PAD_SYMS
+    return code.PREAMBLE_SYMS + code.SYNC_SYMS + code.HEADER_BITS * code.HEADER_REPEAT + code.PAD_SYMS
 
 
 # -----------------------------------------------------------------------------

@@ -147,23 +147,17 @@ module tb_acq;
   int     log_fd;
   int     cycle;
   field_e last_field;
-  logic   preset_seen;
 
-  // The sync threshold is internal, so it is read a cycle after the preset
+  // The sync threshold is internal, taken by the correlator with the preset
   always @(posedge clk) begin
     if (rst_n && (cycle >= 0)) begin
       if (field != last_field) begin
         $fdisplay(log_fd, "field %0d %0d", cycle, int'(field));
         last_field = field;
       end
-      if (preset_seen) begin
-        $fdisplay(log_fd, "%0d", int'(u_dut.u_sync.thr_r));
-        preset_seen = 1'b0;
-      end
       if (acq_preset) begin
-        $fwrite(log_fd, "preset %0d 0x%08h 0x%08h %0d ", cycle, acq_rate, acq_phase,
-                int'(new_preamble));
-        preset_seen = 1'b1;
+        $fdisplay(log_fd, "preset %0d 0x%08h 0x%08h %0d %0d", cycle, acq_rate, acq_phase,
+                  int'(new_preamble), int'(u_dut.sync_thr));
       end
       if (acq_frame) $fdisplay(log_fd, "frame %0d", cycle);
       if (sync_found) $fdisplay(log_fd, "found %0d", cycle);
@@ -221,7 +215,6 @@ module tb_acq;
     timebase    = '0;
     cycle       = -1;
     last_field  = FIELD_NONE;
-    preset_seen = 1'b0;
 
     rst_n       = 1'b0;
     repeat (4) @(posedge clk);

@@ -1,0 +1,155 @@
+#!/usr/bin/env python3
+# =============================================================================
+# acq_accept.py : acquisition acceptance over seeded bursts
+# =============================================================================
+
+import argparse
+import math
+import os
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+
+import numpy as np
+
+import acq_case
+import acq_ref
+
+LOCK_TARGET  = 0.99
+FALSE_LIMIT  = 1
+
+
+# -----------------------------------------------------------------------------
+# Reference runs
+# -----------------------------------------------------------------------------
+def marker_window(stream):
+    """First window of the sync marker of the first burst."""
+    slot = stream.burst_first[0] + acq_case.code.PREAMBLE_SYMS * acq_case.FRAME_SLOTS
+    return acq_case.photon.slot_cycle(stream, slot)
+
+
+def reference_burst(seed, settings):
+    stream, _, _, link = acq_case.generate("accept", seed)
+    events = acq_ref.Events(stream.cycles, stream.ticks % acq_case.TICKS_PER_WIN)
+    limit = stream.total_cycles
+    preset = acq_ref.run_fold(events, acq_case.ENABLE_CYCLE + 1, limit, settings)
+    if preset is None or preset.window >= marker_window(stream):
+        return False, link.ppm, "no preset within the preamble"
+    outcome = acq_ref.sync_open_loop(events, preset, settings, limit)
+    if outcome[0] != "frame":
+        return False, link.ppm, "sync missed"
+    slot = acq_case.truth_position(stream, outcome[1])
+    where = slot - (stream.burst_first[0] + acq_case.MARKER_31)
+    ok = acq_case.FRAME_LOW <= where <= acq_case.FRAME_HIGH
+    return ok, link.ppm, f"frame at slot {where:.2f} of marker symbol 31"
+
+
+def reference_background(seed, settings):
+    stream, _, _, _ = acq_case.generate("bgaccept", seed)
+    events = acq_ref.Events(stream.cycles, stream.ticks % acq_case.TICKS_PER_WIN)
+    limit = stream.total_cycles
+    start = acq_case.ENABLE_CYCLE + 1
+    syncs = 0
+    while True:
+        preset = acq_ref.run_fold(events, start, limit, settings)
+        if preset is None:
+            return syncs
+        outcome = acq_ref.sync_open_loop(events, preset, settings, limit)
+        if outcome[0] == "frame":
+            syncs += 1
+            return syncs
+        start = preset.window + settings.sync_window * 5 // 2
+
+
+# -----------------------------------------------------------------------------
+# RTL runs
+# -----------------------------------------------------------------------------
+def rtl_run(sim, out, case, seed, settings):
+    stream, mode, expect, _ = acq_case.generate(case, seed)
+    rng = acq_case.photon.named_rng(f"acq-lanes-{case}-{seed}")
+    ncycles = acq_case.write_case(out, stream, mode, settings, rng)
+    with open(os.path.join(out, "sim.log"), "w") as log:
+        rc = subprocess.call([sim, f"+case={out}"], stdout=log, stderr=subprocess.STDOUT)
+    rows = acq_case.read_log(os.path.join(out, "log.txt")) if rc == 0 else []
+    if rc != 0 or not any(k == "end" for k, _ in rows):
+        return False, 0, ["simulation failed"]
+    errors = acq_case.check(stream, expect, settings, rows, ncycles, quiet=True)
+    frames = sum(1 for k, _ in rows if k == "frame")
+    return not errors, frames, errors
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sim", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--bursts", type=int, default=200)
+    parser.add_argument("--background", type=int, default=200)
+    parser.add_argument("--rtl", type=int, default=0)
+    parser.add_argument("--jobs", type=int, default=1)
+    args = parser.parse_args()
+    settings = acq_ref.Settings()
+    os.makedirs(args.out, exist_ok=True)
+    failed = False
+
+    # Reference
+    locked = 0
+    misses = []
+    for seed in range(1, args.bursts + 1):
+        ok, ppm, note = reference_burst(seed, settings)
+        locked += ok
+        if not ok:
+            misses.append(f"seed {seed} ({ppm:+.1f} ppm): {note}")
+    false_syncs = sum(reference_background(seed, settings)
+                      for seed in range(1, args.background + 1))
+    need = math.ceil(LOCK_TARGET * args.bursts)
+    print(f"reference: {locked} of {args.bursts} bursts frame-locked within the preamble "
+          f"(target {need})")
+    print(f"reference: {false_syncs} false syncs in {args.background} background-only bursts "
+          f"(target at most {FALSE_LIMIT})")
+    for line in misses:
+        print("  missed", line)
+    failed |= locked < need or false_syncs > FALSE_LIMIT
+
+    # RTL
+    if args.rtl:
+        count = args.rtl
+        jobs = [("accept", s) for s in range(1, min(count, args.bursts) + 1)]
+        jobs += [("bgaccept", s) for s in range(1, min(count, args.background) + 1)]
+
+        def one(job):
+            case, seed = job
+            out = os.path.join(args.out, f"{case}{seed}")
+            return job, rtl_run(args.sim, out, case, seed, settings)
+
+        with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            results = list(pool.map(one, jobs))
+        rtl_locked = 0
+        rtl_false = 0
+        mismatches = 0
+        n_bursts = sum(1 for (c, _), _ in results if c == "accept")
+        n_bg = len(results) - n_bursts
+        for (case, seed), (ok, frames, errors) in results:
+            if case == "accept":
+                rtl_locked += int(ok and frames == 1)
+            else:
+                rtl_false += frames
+            if errors and not (case == "accept" and frames == 0):
+                mismatches += 1
+            for e in errors:
+                print(f"  rtl {case} seed {seed}: {e}")
+        need_rtl = math.ceil(LOCK_TARGET * n_bursts)
+        print(f"rtl: {rtl_locked} of {n_bursts} bursts frame-locked within the preamble "
+              f"(target {need_rtl})")
+        print(f"rtl: {rtl_false} false syncs in {n_bg} background-only bursts "
+              f"(target at most {FALSE_LIMIT})")
+        failed |= rtl_locked < need_rtl or rtl_false > FALSE_LIMIT or mismatches > 0
+
+    print("FAIL" if failed else "PASS")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
