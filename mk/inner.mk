@@ -7,13 +7,16 @@ INNER_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -CFLA
 INNER_RTL    := rtl/pkg/cpd_pkg.sv rtl/common/cpd_maxstar.sv rtl/common/cpd_ram_1r1w.sv \
                 $(shell cat rtl/inner/inner.f)
 INNER_DUMP   := PYTHONPATH=dv/model $(PYTHON) dv/model/dump_dec_case.py case \
-                --out $(INNER_BUILD)/cases --nb 0.05 --iterations 3
+                --out $(INNER_BUILD)/cases --iterations 3
 
-# Name, M, rate and ns of each case: every M near the threshold and well above
-INNER_CASES  := m16_easy:16:2/3:2.4 m16_hard:16:2/3:1.2 \
-                m32_easy:32:1/2:2.2 m32_hard:32:1/3:1.0 \
-                m64_easy:64:1/2:2.0 m64_hard:64:2/3:1.8 \
-                m128_easy:128:1/3:1.5 m128_hard:128:1/2:1.1
+# Name, M, rate, ns and nb of each case. Every M runs near the threshold and
+# well above it. The strong case has no background and a saturated metric
+# table, and the weak one a nearly flat table.
+INNER_CASES  := m16_easy:16:2/3:2.4:0.05 m16_hard:16:2/3:1.2:0.05 \
+                m32_easy:32:1/2:2.2:0.05 m32_hard:32:1/3:1.0:0.05 \
+                m64_easy:64:1/2:2.0:0.05 m64_hard:64:2/3:1.8:0.05 \
+                m128_easy:128:1/3:1.5:0.05 m128_hard:128:1/2:1.1:0.05 \
+                m16_strong:16:1/3:6.0:0.0 m64_weak:64:1/3:0.3:1.0
 
 TESTS += test-inner
 
@@ -28,8 +31,8 @@ $(INNER_STAMP): dv/model/dump_dec_case.py $(wildcard dv/model/cpd_model/*.py) mk
 	@mkdir -p $(INNER_BUILD)/cases
 	@rm -f $@
 	@for c in $(INNER_CASES); do \
-	  IFS=: read name m rate ns <<< "$$c"; \
-	  $(INNER_DUMP) --name $$name --m $$m --rate $$rate --ns $$ns || exit 1; \
+	  IFS=: read name m rate ns nb <<< "$$c"; \
+	  $(INNER_DUMP) --name $$name --m $$m --rate $$rate --ns $$ns --nb $$nb || exit 1; \
 	done
 	@touch $@
 
@@ -68,3 +71,22 @@ test-inner-max64: $(INNER_STAMP) $(INNER_BUILD)/tb64/cpd_inner_tb
 	  grep -E "^(PASS|FAIL|ERROR)" $(INNER_BUILD)/max64_$$name.log; \
 	  grep -q "^PASS" $(INNER_BUILD)/max64_$$name.log || fail=1; \
 	done; exit $$fail
+
+# -----------------------------------------------------------------------------
+# Recursion step against max* and normalization, random and end values
+# -----------------------------------------------------------------------------
+TESTS += test-inner-recur
+
+.PHONY: test-inner-recur
+
+INNER_RECUR_RTL := rtl/pkg/cpd_pkg.sv rtl/inner/cpd_inner_pkg.sv rtl/inner/cpd_inner_recur.sv
+
+$(INNER_BUILD)/recur/cpd_inner_recur_tb: $(INNER_RECUR_RTL) dv/unit/inner/cpd_inner_recur_tb.sv
+	@mkdir -p $(INNER_BUILD)/recur
+	$(VERILATOR) $(INNER_VFLAGS) --top-module cpd_inner_recur_tb --Mdir $(INNER_BUILD)/recur \
+	  $(INNER_RECUR_RTL) dv/unit/inner/cpd_inner_recur_tb.sv -o cpd_inner_recur_tb
+
+test-inner-recur: $(INNER_BUILD)/recur/cpd_inner_recur_tb
+	@$(INNER_BUILD)/recur/cpd_inner_recur_tb +verilator+seed+7 > $(INNER_BUILD)/recur.log 2>&1; \
+	  grep -E "^(PASS|FAIL|ERROR)" $(INNER_BUILD)/recur.log; \
+	  grep -q "^PASS" $(INNER_BUILD)/recur.log
