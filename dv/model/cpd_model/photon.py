@@ -182,14 +182,18 @@ def write_events(path, epochs, rng):
     """Write cycles with events as 'epoch cycle mask ts0 .. ts7' in hex.
 
     epochs is a list of Stream objects, one for each time i_rst_n is
-    released. Lanes without an event carry random timestamps, which the
-    block must ignore.
+    released. A stream may carry its own window numbers (stream.windows) to
+    present events in the wrong window. Lanes without an event carry random
+    timestamps, which the block must ignore.
     """
     with open(path, "w") as out:
         for epoch, stream in enumerate(epochs):
             if stream is None or stream.cycles.size == 0:
                 continue
             stamps = timestamp(stream.ticks)
+            windows = getattr(stream, "windows", None)
+            if windows is not None:
+                stamps = (windows.astype(np.int64) << 7) | (stream.ticks % TICKS_PER_CYCLE)
             order = np.flatnonzero(np.diff(stream.cycles, prepend=-1) != 0)
             bounds = np.append(order, stream.cycles.size)
             for begin, end in zip(bounds[:-1], bounds[1:]):

@@ -217,7 +217,7 @@ class Scenario:
             bad = self.rng("bad", epoch).random(stream.cycles.size) < self.bad_window_fraction
         events = rx.events_from_stream(stream, bad)
         if bad is not None:
-            stream.bad_mask = bad
+            stream.windows = events.windows
             self.log.append(f"epoch {epoch}: {int(bad.sum())} events with a wrong window")
         self.log.append(f"epoch {epoch}: {stream.cycles.size} events, {stream.lost} lost at the"
                         f" front end, {stream.total_cycles} cycles")
@@ -332,7 +332,7 @@ class Scenario:
             reset = self.soft_reset(epoch)
             if reset is not None and start > reset["cycle"] and previous is not None \
                     and previous < reset["cycle"]:
-                when = reset["cycle"] + 200
+                when = reset["cycle"] + 400
             assert when + 40 < start, "no time to arm burst %d" % index
             while actions and actions[0]["cycle"] <= when:
                 cmds += self.action_commands(actions.pop(0), spec)
