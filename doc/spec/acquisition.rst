@@ -120,8 +120,8 @@ Preset
 ------
 
 A detection at the end of the second epoch presets cpd_track in window
-T = W0 + 832 (W0 + 416 after a first epoch that follows a restart). The
-preset carries the rate word R_h* and the phase
+T = W0 + 832, where W0 is the start of the fold. The preset carries the
+rate word R_h* and the phase
 
    P = (Φ_h*(T) − b*·2^22) mod (20·2^24)
 

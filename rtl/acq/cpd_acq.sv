@@ -162,7 +162,7 @@ module cpd_acq
   // Fold and peak search
   // ---------------------------------------------------------------------------
   logic [      HYPS-1:0][BIN_W-1:0] stream;
-  logic [      HYPS-1:0][NCO_W-1:0] phi_nxt;
+  logic [      HYPS-1:0][NCO_W-1:0] phi;
   logic                             shift;
   logic                             side_in;
   logic                             side_out;
@@ -187,7 +187,7 @@ module cpd_acq
       .i_side_in (side_in),
       .i_side_out(side_out),
       .o_stream  (stream),
-      .o_phi_nxt (phi_nxt)
+      .o_phi     (phi)
   );
 
   cpd_acq_peak u_peak (
@@ -215,12 +215,15 @@ module cpd_acq
   // Preset words
   // ---------------------------------------------------------------------------
   // The phase runs as an NCO of its own from the winner on, offset by the
-  // peak bin, so that it is ready in the window of the preset.
-  logic [NCO_W-1:0] win_phi_r;
-  logic [NCO_W-1:0] rate_r;
-  logic [NCO_W-1:0] offset_r;
-  logic [NCO_W-1:0] phase_r;
-  logic             load_r;
+  // peak bin, so that it is ready in whichever window the preset falls. The
+  // load adds two steps because it lands two windows after the sample.
+  localparam int WIDE_W = NCO_W + 2;
+
+  logic [ NCO_W-1:0] win_phi_r;
+  logic [ NCO_W-1:0] rate_r;
+  logic [WIDE_W-1:0] load_step_r;
+  logic [ NCO_W-1:0] phase_r;
+  logic              load_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -231,26 +234,28 @@ module cpd_acq
   end
 
   always_ff @(posedge i_clk) begin
+    logic [NCO_W-1:0] rate;
     if (winner_valid) begin
-      win_phi_r <= phi_nxt[winner_hyp];
-      rate_r    <= NCO_W'(RATE_NOMINAL + HYP_DELTA[winner_hyp]);
-      offset_r  <= NCO_W'(winner_bin) << BIN_SHIFT;
+      rate = NCO_W'(RATE_NOMINAL + HYP_DELTA[winner_hyp]);
+      win_phi_r   <= phi[winner_hyp];
+      rate_r      <= rate;
+      load_step_r <= (WIDE_W'(rate) << 1) - (WIDE_W'(winner_bin) << BIN_SHIFT);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    logic [NCO_W:0] sum;
+    logic [WIDE_W-1:0] sum;
     if (load_r) begin
-      sum = {1'b0, win_phi_r} + {1'b0, rate_r} - {1'b0, offset_r};
-      if (sum[NCO_W]) begin
-        sum = sum + {1'b0, SYM_NCO};
-      end else if (sum >= {1'b0, SYM_NCO}) begin
-        sum = sum - {1'b0, SYM_NCO};
+      sum = WIDE_W'(win_phi_r) + load_step_r;
+      if (sum[WIDE_W-1]) begin
+        sum = sum + WIDE_W'(SYM_NCO);
+      end else if (sum >= WIDE_W'(SYM_NCO)) begin
+        sum = sum - WIDE_W'(SYM_NCO);
       end
     end else begin
-      sum = {1'b0, phase_r} + {1'b0, rate_r};
-      if (sum >= {1'b0, SYM_NCO}) begin
-        sum = sum - {1'b0, SYM_NCO};
+      sum = WIDE_W'(phase_r) + WIDE_W'(rate_r);
+      if (sum >= WIDE_W'(SYM_NCO)) begin
+        sum = sum - WIDE_W'(SYM_NCO);
       end
     end
     phase_r <= sum[NCO_W-1:0];

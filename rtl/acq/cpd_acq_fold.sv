@@ -21,7 +21,7 @@ module cpd_acq_fold
     input  logic                            i_side_out,
     output logic [    HYPS-1:0][ BIN_W-1:0] o_stream,
     // Hypothesis positions
-    output logic [    HYPS-1:0][ NCO_W-1:0] o_phi_nxt
+    output logic [    HYPS-1:0][ NCO_W-1:0] o_phi
 );
 
   localparam logic [NCO_W-1:0] SYM_NCO = NCO_W'(FRAME_SYM_SLOTS) << NCO_FRAC_W;
@@ -33,15 +33,16 @@ module cpd_acq_fold
   // ---------------------------------------------------------------------------
   logic [HYPS-1:0][NCO_W-1:0] phi_r;
   logic [HYPS-1:0][NCO_W-1:0] phi_cur;
+  logic [HYPS-1:0][NCO_W-1:0] phi_nxt;
   logic [HYPS-1:0][POS_W-1:0] phi_tick_r;
   logic [HYPS-1:0]            phi_half_r;
 
   always_comb begin
     for (int h = 0; h < HYPS; h++) begin
       logic [NCO_W-1:0] sum;
-      phi_cur[h]   = i_restart ? '0 : phi_r[h];
-      sum          = phi_cur[h] + NCO_W'(RATE_NOMINAL + HYP_DELTA[h]);
-      o_phi_nxt[h] = (sum >= SYM_NCO) ? sum - SYM_NCO : sum;
+      phi_cur[h] = i_restart ? '0 : phi_r[h];
+      sum        = phi_cur[h] + NCO_W'(RATE_NOMINAL + HYP_DELTA[h]);
+      phi_nxt[h] = (sum >= SYM_NCO) ? sum - SYM_NCO : sum;
     end
   end
 
@@ -49,9 +50,11 @@ module cpd_acq_fold
     if (!i_rst_n) begin
       phi_r <= '0;
     end else begin
-      phi_r <= o_phi_nxt;
+      phi_r <= phi_nxt;
     end
   end
+
+  assign o_phi = phi_cur;
 
   // Position of each window in ticks, for the lane stage a cycle later
   always_ff @(posedge i_clk) begin
@@ -106,18 +109,24 @@ module cpd_acq_fold
   logic [HYPS-1:0][BINS-1:0][BIN_W-1:0] bin_r;
   logic [HYPS-1:0][BINS-1:0][BIN_W-1:0] bin_nxt;
 
-  always_comb begin
-    for (int h = 0; h < HYPS; h++) begin
-      for (int b = 0; b < BINS; b++) begin
-        logic [INC_W-1:0] inc;
-        logic [  BIN_W:0] sum;
-        inc = '0;
-        for (int l = 0; l < FE_LANES; l++) begin
-          inc = inc + INC_W'(lane_en_r[l] && (bin_idx_r[h][l] == BIN_IDX_W'(b)));
-        end
-        sum = (clear_r ? '0 : {1'b0, bin_r[h][b]}) + (BIN_W + 1)'(inc);
-        bin_nxt[h][b] = sum[BIN_W] ? BIN_W'(BIN_MAX) : sum[BIN_W-1:0];
-      end
+  function automatic logic [BIN_W-1:0] bin_update(
+      input logic [BIN_W-1:0] value, input logic clear, input logic [FE_LANES-1:0] lane_en,
+      input logic [FE_LANES-1:0][BIN_IDX_W-1:0] index, input logic [BIN_IDX_W-1:0] bin);
+    logic [INC_W-1:0] inc;
+    logic [  BIN_W:0] sum;
+    inc = '0;
+    for (int l = 0; l < FE_LANES; l++) begin
+      inc = inc + INC_W'(lane_en[l] && (index[l] == bin));
+    end
+    sum = (clear ? '0 : {1'b0, value}) + (BIN_W + 1)'(inc);
+    return sum[BIN_W] ? BIN_W'(BIN_MAX) : sum[BIN_W-1:0];
+  endfunction
+
+  for (genvar h = 0; h < HYPS; h++) begin : g_hyp
+    for (genvar b = 0; b < BINS; b++) begin : g_bin
+      assign bin_nxt[h][b] = bin_update(
+          bin_r[h][b], clear_r, lane_en_r, bin_idx_r[h], BIN_IDX_W'(b)
+      );
     end
   end
 

@@ -34,14 +34,17 @@ def reference_burst(seed, settings):
     limit = stream.total_cycles
     preset = acq_ref.run_fold(events, acq_case.ENABLE_CYCLE + 1, limit, settings)
     if preset is None or preset.window >= marker_window(stream):
-        return False, link.ppm, "no preset within the preamble"
+        return False, link.ppm, "no preset within the preamble", None
+    start = acq_case.truth_position(stream, preset.window) - stream.burst_first[0]
+    rate_error = (preset.rate / acq_ref.NOMINAL_RATE - 1.0) * 1e6 - link.ppm
+    stats = (start / acq_case.FRAME_SLOTS, rate_error)
     outcome = acq_ref.sync_open_loop(events, preset, settings, limit)
     if outcome[0] != "frame":
-        return False, link.ppm, "sync missed"
+        return False, link.ppm, "sync missed", stats
     slot = acq_case.truth_position(stream, outcome[1])
     where = slot - (stream.burst_first[0] + acq_case.MARKER_31)
     ok = acq_case.FRAME_LOW <= where <= acq_case.FRAME_HIGH
-    return ok, link.ppm, f"frame at slot {where:.2f} of marker symbol 31"
+    return ok, link.ppm, f"frame at slot {where:.2f} of marker symbol 31", stats
 
 
 def reference_background(seed, settings):
@@ -97,9 +100,12 @@ def main():
     # Reference
     locked = 0
     misses = []
+    stats = []
     for seed in range(1, args.bursts + 1):
-        ok, ppm, note = reference_burst(seed, settings)
+        ok, ppm, note, stat = reference_burst(seed, settings)
         locked += ok
+        if stat is not None:
+            stats.append(stat)
         if not ok:
             misses.append(f"seed {seed} ({ppm:+.1f} ppm): {note}")
     false_syncs = sum(reference_background(seed, settings)
@@ -111,6 +117,11 @@ def main():
           f"(target at most {FALSE_LIMIT})")
     for line in misses:
         print("  missed", line)
+    if stats:
+        symbols = np.array([x[0] for x in stats])
+        errors = np.abs([x[1] for x in stats])
+        print(f"reference: preset at preamble symbol {symbols.min():.0f} to {symbols.max():.0f}, "
+              f"rate error median {np.median(errors):.1f} ppm, largest {errors.max():.1f} ppm")
     failed |= locked < need or false_syncs > FALSE_LIMIT
 
     # RTL

@@ -65,7 +65,7 @@ def build(case, seed):
     lead = int(rng.integers(0, 8000))
     mode = 0
     tail = 2000
-    expect = {"frames": 1, "misses": 0, "new": 0}
+    expect = {"frames": 1, "misses": 0, "new": 0, "resets": (0, 0, 0, 0)}
     if case == "ppm0":
         bursts = [burst(0, payload(0, rng, symbols=400))]
     elif case in ("ppm_pos", "ppm_neg"):
@@ -84,10 +84,10 @@ def build(case, seed):
         bursts = [burst(0, payload(0, rng, symbols=400))]
     elif case == "bgonly":
         bursts = [photon.Burst(sym_slots=np.full(4000, 20), pulse=np.full(4000, -1))]
-        expect = {"frames": 0, "misses": None, "new": 0}
+        expect = {"frames": 0, "misses": None, "new": 0, "resets": (0, 0, 0, 0)}
     elif case == "miss":
         bursts = [burst(0, payload(0, rng, symbols=400), marker=False)]
-        expect = {"frames": 0, "misses": None, "new": 0}
+        expect = {"frames": 0, "misses": None, "new": 0, "resets": (0, 0, 0, 0)}
     elif case.startswith("watch"):
         mode = {"watch16": 0, "watch32": 1, "watch64": 2, "watch128": 3}[case]
         link.ppm = float(rng.uniform(-50, 50))
@@ -99,14 +99,19 @@ def build(case, seed):
         first = burst(3, payload(3, rng), count=4, keep=frame_symbols() + 1200)
         second = burst(0, payload(0, rng, symbols=400), gap=256)
         bursts = [first, second]
-        expect = {"frames": 2, "misses": 0, "new": 1}
+        expect = {"frames": 2, "misses": 0, "new": 1, "resets": (0, 0, 0, 0)}
+    elif case in ("srst", "reset"):
+        lead = 0
+        bursts = [burst(0, payload(0, rng, symbols=400))]
+        pulse = (300, 16, 0, 0) if case == "srst" else (0, 0, 300, 4)
+        expect = {"frames": None, "misses": None, "new": 0, "resets": pulse}
     elif case.startswith("accept"):
         link.ppm = float(rng.uniform(-50, 50))
         bursts = [burst(0, payload(0, rng, symbols=200))]
         tail = 200
     elif case.startswith("bgaccept"):
         bursts = [photon.Burst(sym_slots=np.full(1500, 20), pulse=np.full(1500, -1))]
-        expect = {"frames": 0, "misses": None, "new": 0}
+        expect = {"frames": 0, "misses": None, "new": 0, "resets": (0, 0, 0, 0)}
         tail = 0
     else:
         raise SystemExit(f"unknown case {case}")
@@ -141,12 +146,13 @@ def generate(case, seed):
 # -----------------------------------------------------------------------------
 # Files for the testbench
 # -----------------------------------------------------------------------------
-def write_case(out, stream, mode, settings, rng):
+def write_case(out, stream, mode, settings, rng, resets=(0, 0, 0, 0)):
     os.makedirs(out, exist_ok=True)
     ncycles = stream.total_cycles + 64
     with open(os.path.join(out, "config.txt"), "w") as f:
         f.write(f"{ncycles} {ENABLE_CYCLE} {mode} {settings.det_min} {settings.det_bg_mul} "
-                f"{settings.sync_floor} {settings.sync_bg_mul} {settings.sync_window}\n")
+                f"{settings.sync_floor} {settings.sync_bg_mul} {settings.sync_window} "
+                f"{' '.join(str(r) for r in resets)}\n")
     stamps = photon.timestamp(stream.ticks)
     with open(os.path.join(out, "events.txt"), "w") as f:
         order = np.flatnonzero(np.diff(stream.cycles, prepend=-1) != 0)
@@ -211,6 +217,9 @@ def check(stream, expect, settings, log_rows, ncycles, quiet=False):
     evs = [(k, v) for k, v in log_rows if k in ("preset", "frame", "found", "miss")]
     events = acq_ref.Events(stream.cycles, stream.ticks % TICKS_PER_WIN)
     fold_start = ENABLE_CYCLE + 1
+    srst_at, srst_len, rst_at, rst_len = expect["resets"]
+    if srst_len or rst_len:
+        fold_start = (srst_at + srst_len if srst_len else rst_at + rst_len) + 1
     watch = False
     index = 0
     frames = misses = news = 0
@@ -309,7 +318,7 @@ def main():
     stream, mode, expect, link = generate(args.case, args.seed)
     if args.command == "gen":
         rng = photon.named_rng(f"acq-lanes-{args.case}-{args.seed}")
-        write_case(args.out, stream, mode, settings, rng)
+        write_case(args.out, stream, mode, settings, rng, expect["resets"])
         return 0
     ncycles = stream.total_cycles + 64
     rows = read_log(os.path.join(args.out, "log.txt"))

@@ -35,6 +35,7 @@ module tb_acq;
   logic     [SYNC_WIN_W-1:0]              sync_window;
   logic                                   mode_valid;
   mode_t                                  mode;
+  logic                                   srst;
 
   // ---------------------------------------------------------------------------
   // Front end and acquisition
@@ -65,7 +66,7 @@ module tb_acq;
   cpd_ingest u_ingest (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
-      .i_srst         (1'b0),
+      .i_srst         (srst),
       .i_fe_valid     (fe_valid),
       .i_fe_ts        (fe_ts),
       .i_win_num      (timebase[WIN_W-1:0]),
@@ -85,7 +86,7 @@ module tb_acq;
   cpd_track u_track (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
-      .i_srst       (1'b0),
+      .i_srst       (srst),
       .i_timebase   (timebase),
       .i_ft_en      (1'b0),
       .i_ft_rate    ('0),
@@ -121,7 +122,7 @@ module tb_acq;
   cpd_acq u_dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
-      .i_srst        (1'b0),
+      .i_srst        (srst),
       .i_fe_valid    (fe_valid),
       .i_fe_ts       (fe_ts),
       .i_timebase    (timebase),
@@ -176,6 +177,7 @@ module tb_acq;
     int           enable_cycle;
     int           mcode;
     int           cfg          [       5];
+    int           resets       [       4];
     logic  [31:0] next_cycle;
     int           mask;
     logic  [19:0] ts           [FE_LANES];
@@ -185,7 +187,7 @@ module tb_acq;
     if (fd == 0) $fatal(1, "cannot open %s/config.txt", dir);
     rc = $fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d %d %d",
         ncycles,
         enable_cycle,
         mcode,
@@ -193,9 +195,13 @@ module tb_acq;
         cfg[1],
         cfg[2],
         cfg[3],
-        cfg[4]
+        cfg[4],
+        resets[0],
+        resets[1],
+        resets[2],
+        resets[3]
     );
-    if (rc != 8) $fatal(1, "short config.txt");
+    if (rc != 12) $fatal(1, "short config.txt");
     $fclose(fd);
 
     log_fd = $fopen({dir, "/log.txt"}, "w");
@@ -209,6 +215,7 @@ module tb_acq;
     mode        = '0;
     mode.m_code = m_code_e'(mcode);
     mode_valid  = 1'b0;
+    srst        = 1'b0;
     enable      = 1'b0;
     fe_valid    = '0;
     fe_ts       = '0;
@@ -263,6 +270,8 @@ module tb_acq;
         );
       end
       mode_valid = (field == FIELD_HEADER);
+      srst       = (resets[1] > 0) && (t >= resets[0]) && (t < resets[0] + resets[1]);
+      rst_n      = !((resets[3] > 0) && (t >= resets[2]) && (t < resets[2] + resets[3]));
       @(posedge clk);
       #0.5;
     end
