@@ -132,6 +132,10 @@ module cpd_inner
   llr_req_t [ENGINES-1:0][PORTS-1:0] rd_req;
   llr_req_t [ENGINES-1:0][PORTS-1:0] wr_req;
   llr_t     [ENGINES-1:0][PORTS-1:0] wr_data;
+  logic     [ENGINES-1:0][ WB_W-1:0] wb_wr_data;
+  logic     [ENGINES-1:0][ WB_W-1:0] wb_rd_data;
+  sm_t      [ENGINES-1:0]            alpha_wr_data;
+  sm_t      [ENGINES-1:0]            alpha_rd_data;
   // The last engine's end metric and the first engine's start metric have no
   // neighbour to take them.
   // verilator lint_off UNUSEDSIGNAL
@@ -160,31 +164,100 @@ module cpd_inner
     cpd_inner_engine #(
         .ENGINE(e)
     ) u_engine (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_srst      (i_srst),
-        .i_clear     (clear_r),
-        .i_m_code    (m_code_r),
-        .i_first_iter(first_iter_r),
-        .i_metric    (metric_r),
-        .i_odd       (odd),
-        .i_fwd       (fwd_tok),
-        .i_bwd       (bwd_tok),
-        .o_cb_rd_en  (o_cb_rd_en[e]),
-        .o_cb_rd_addr(o_cb_rd_addr[e]),
-        .i_cb_rd_data(i_cb_rd_data[e]),
-        .o_rd_req    (rd_req[e]),
-        .i_rd_own    (i_llr_rd_data[e]),
-        .i_rd_next   (rd_next),
-        .o_wr_req    (wr_req[e]),
-        .o_wr_data   (wr_data[e]),
-        .i_alpha_prev(alpha_prev),
-        .o_alpha_end (alpha_end[e]),
-        .i_beta_next (beta_next),
-        .o_beta_first(beta_first[e]),
-        .o_wr_last   (wr_last[e])
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_srst         (i_srst),
+        .i_clear        (clear_r),
+        .i_m_code       (m_code_r),
+        .i_first_iter   (first_iter_r),
+        .i_metric       (metric_r),
+        .i_odd          (odd),
+        .i_fwd          (fwd_tok),
+        .i_bwd          (bwd_tok),
+        .o_cb_rd_en     (o_cb_rd_en[e]),
+        .o_cb_rd_addr   (o_cb_rd_addr[e]),
+        .i_cb_rd_data   (i_cb_rd_data[e]),
+        .o_rd_req       (rd_req[e]),
+        .i_rd_own       (i_llr_rd_data[e]),
+        .i_rd_next      (rd_next),
+        .o_wr_req       (wr_req[e]),
+        .o_wr_data      (wr_data[e]),
+        .o_wb_wr_data   (wb_wr_data[e]),
+        .i_wb_rd_data   (wb_rd_data[e]),
+        .o_alpha_wr_data(alpha_wr_data[e]),
+        .i_alpha_rd_data(alpha_rd_data[e]),
+        .i_alpha_prev   (alpha_prev),
+        .o_alpha_end    (alpha_end[e]),
+        .i_beta_next    (beta_next),
+        .o_beta_first   (beta_first[e]),
+        .o_wr_last      (wr_last[e])
     );
   end
+
+  // ---------------------------------------------------------------------------
+  // Window buffers
+  // ---------------------------------------------------------------------------
+  // Every engine uses the same window buffer address in a cycle, because the
+  // schedule is position locked, so one wide RAM serves all of them. Steps
+  // past the end of a segment write entries that no real step reads.
+  tok_t fwd_d[FWD_REC+1];
+  tok_t bwd_d[EXT_IN];
+  logic wb_wr_en;
+  logic wb_rd_en;
+  logic alpha_wr_en;
+  logic alpha_rd_en;
+
+  assign fwd_d[0] = fwd_tok;
+  assign bwd_d[0] = bwd_tok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_srst) begin
+      for (int k = 1; k <= FWD_REC; k++) begin
+        fwd_d[k] <= '0;
+      end
+      for (int k = 1; k < EXT_IN; k++) begin
+        bwd_d[k] <= '0;
+      end
+    end else begin
+      for (int k = 1; k <= FWD_REC; k++) begin
+        fwd_d[k] <= fwd_d[k-1];
+      end
+      for (int k = 1; k < EXT_IN; k++) begin
+        bwd_d[k] <= bwd_d[k-1];
+      end
+    end
+  end
+
+  assign wb_wr_en    = fwd_d[FWD_IN].valid && fwd_d[FWD_IN].first;
+  assign wb_rd_en    = bwd_d[BWD_IN-1].valid && bwd_d[BWD_IN-1].first;
+  assign alpha_wr_en = fwd_d[FWD_REC].valid && fwd_d[FWD_REC].last;
+  assign alpha_rd_en = bwd_d[EXT_IN-1].valid && bwd_d[EXT_IN-1].first;
+
+  cpd_ram_1r1w #(
+      .DEPTH(WB_DEPTH),
+      .WIDTH(ENGINES * WB_W)
+  ) u_window (
+      .i_clk    (i_clk),
+      .i_rd_en  (wb_rd_en),
+      .i_rd_addr(bwd_d[BWD_IN-1].step[WB_ADDR_W-1:0]),
+      .o_rd_data(wb_rd_data),
+      .i_wr_en  (wb_wr_en),
+      .i_wr_addr(fwd_d[FWD_IN].step[WB_ADDR_W-1:0]),
+      .i_wr_data(wb_wr_data)
+  );
+
+  cpd_ram_1r1w #(
+      .DEPTH(WB_DEPTH),
+      .WIDTH(ENGINES * SM_W)
+  ) u_alpha (
+      .i_clk    (i_clk),
+      .i_rd_en  (alpha_rd_en),
+      .i_rd_addr(bwd_d[EXT_IN-1].step[WB_ADDR_W-1:0]),
+      .o_rd_data(alpha_rd_data),
+      .i_wr_en  (alpha_wr_en),
+      .i_wr_addr(fwd_d[FWD_REC].step[WB_ADDR_W-1:0]),
+      .i_wr_data(alpha_wr_data)
+  );
 
   // ---------------------------------------------------------------------------
   // LLR memory requests by bank and lane
@@ -263,6 +336,14 @@ module cpd_inner
       !(rd_req[ENGINES-1][0].en && rd_req[ENGINES-1][0].next));
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) i_start |-> !busy_r);
+  a_wb_clash :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+      !(wb_wr_en && wb_rd_en &&
+        fwd_d[FWD_IN].step[WB_ADDR_W-1:0] == bwd_d[BWD_IN-1].step[WB_ADDR_W-1:0]));
+  a_alpha_clash :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+      !(alpha_wr_en && alpha_rd_en &&
+        fwd_d[FWD_REC].step[WB_ADDR_W-1:0] == bwd_d[EXT_IN-1].step[WB_ADDR_W-1:0]));
   a_mode_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
       i_start |-> (16 << int'(i_m_code)) <= MAX_M);

@@ -26,6 +26,10 @@ module cpd_inner_engine
     input  llr_t          [LLR_LANES-1:0] i_rd_next,
     output llr_req_t      [    PORTS-1:0] o_wr_req,
     output llr_t          [    PORTS-1:0] o_wr_data,
+    output logic          [     WB_W-1:0] o_wb_wr_data,
+    input  logic          [     WB_W-1:0] i_wb_rd_data,
+    output sm_t                           o_alpha_wr_data,
+    input  sm_t                           i_alpha_rd_data,
     input  sm_t                           i_alpha_prev,
     output sm_t                           o_alpha_end,
     input  sm_t                           i_beta_next,
@@ -34,19 +38,9 @@ module cpd_inner_engine
 );
 
   // ---------------------------------------------------------------------------
-  // Pipeline offsets from the schedule cycle
+  // Pipeline depths
   // ---------------------------------------------------------------------------
   localparam int CB_LAT = CB_RD_LAT;
-  localparam int FWD_MET = 3;
-  localparam int FWD_IN = 4;
-  localparam int BWD_MET = 4;
-  localparam int BWD_IN = 5;
-  localparam int BRANCH = 7;
-  localparam int FWD_REC = FWD_IN + BRANCH;
-  localparam int BWD_REC = BWD_IN + BRANCH;
-  localparam int EXT_IN = BWD_REC;
-  localparam int EXT_LLR = EXT_IN + 7;
-  localparam int EXT_OUT = EXT_IN + 8;
   localparam int X_DELAY = EXT_IN - BWD_IN - 1;
   localparam int WB_DELAY = EXT_OUT - BWD_IN;
   localparam int FWD_DEPTH = FWD_REC + 1;
@@ -54,7 +48,6 @@ module cpd_inner_engine
 
   localparam logic ODD_ENGINE = ENGINE[0];
   localparam logic LAST_ENGINE = (ENGINE == ENGINES - 1);
-  localparam int WB_W = SYM_BITS_MAX * LLR_W + LLR_ROW_W + LANE_W;
 
   logic flush;
 
@@ -271,31 +264,14 @@ module cpd_inner_engine
   end
 
   // ---------------------------------------------------------------------------
-  // Window buffer of priors and positions
+  // Window buffer slice of this engine
   // ---------------------------------------------------------------------------
-  logic                wb_wr_en;
-  logic                wb_rd_en;
-  logic     [WB_W-1:0] wb_wr_data;
   logic     [WB_W-1:0] wb_rd_data;
   sym_llr_t            bwd_llr;
 
-  assign wb_wr_en   = fwd_tok[FWD_IN].valid && fwd_tok[FWD_IN].first;
-  assign wb_rd_en   = bwd_tok[BWD_IN-1].valid && bwd_tok[BWD_IN-1].first;
-  assign wb_wr_data = {fwd_llr_r, fwd_pos_d[FWD_IN]};
-  assign bwd_llr    = wb_rd_data[WB_W-1-:SYM_BITS_MAX*LLR_W];
-
-  cpd_ram_1r1w #(
-      .DEPTH(WB_DEPTH),
-      .WIDTH(WB_W)
-  ) u_window (
-      .i_clk    (i_clk),
-      .i_rd_en  (wb_rd_en),
-      .i_rd_addr(bwd_tok[BWD_IN-1].step[WB_ADDR_W-1:0]),
-      .o_rd_data(wb_rd_data),
-      .i_wr_en  (wb_wr_en),
-      .i_wr_addr(fwd_tok[FWD_IN].step[WB_ADDR_W-1:0]),
-      .i_wr_data(wb_wr_data)
-  );
+  assign o_wb_wr_data = {fwd_llr_r, fwd_pos_d[FWD_IN]};
+  assign wb_rd_data   = i_wb_rd_data;
+  assign bwd_llr      = wb_rd_data[WB_W-1-:SYM_BITS_MAX*LLR_W];
 
   // ---------------------------------------------------------------------------
   // Forward recursion
@@ -358,23 +334,10 @@ module cpd_inner_engine
   assign o_alpha_end = alpha_end_r;
 
   // Forward metric of each step for the backward pass
-  sm_t  alpha_rd;
-  logic alpha_rd_en;
+  sm_t alpha_rd;
 
-  assign alpha_rd_en = bwd_tok[EXT_IN-1].valid && bwd_tok[EXT_IN-1].first;
-
-  cpd_ram_1r1w #(
-      .DEPTH(WB_DEPTH),
-      .WIDTH(SM_W)
-  ) u_alpha_buf (
-      .i_clk    (i_clk),
-      .i_rd_en  (alpha_rd_en),
-      .i_rd_addr(bwd_tok[EXT_IN-1].step[WB_ADDR_W-1:0]),
-      .o_rd_data(alpha_rd),
-      .i_wr_en  (alpha_step),
-      .i_wr_addr(fwd_tok[FWD_REC].step[WB_ADDR_W-1:0]),
-      .i_wr_data(alpha_in)
-  );
+  assign o_alpha_wr_data = alpha_in;
+  assign alpha_rd        = i_alpha_rd_data;
 
   // ---------------------------------------------------------------------------
   // Backward recursion
@@ -545,20 +508,12 @@ module cpd_inner_engine
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  a_wb_clash :
-  assert property (@(posedge i_clk) disable iff (flush)
-      !(wb_wr_en && wb_rd_en &&
-        fwd_tok[FWD_IN].step[WB_ADDR_W-1:0] == bwd_tok[BWD_IN-1].step[WB_ADDR_W-1:0]));
-  a_alpha_clash :
-  assert property (@(posedge i_clk) disable iff (flush)
-      !(alpha_step && alpha_rd_en &&
-        fwd_tok[FWD_REC].step[WB_ADDR_W-1:0] == bwd_tok[EXT_IN-1].step[WB_ADDR_W-1:0]));
   for (genvar k = 0; k < SYM_BITS_MAX; k++) begin : g_check_prior
+    llr_t prior;
+    assign prior = fwd_llr_r[k];
     a_prior_range :
     assert property (@(posedge i_clk) disable iff (flush)
-        (fwd_tok[FWD_IN].valid && fwd_tok[FWD_IN].first) |-> (int'($signed(
-        fwd_llr_r[k]
-    )) >= -LLR_MAX));
+        (fwd_tok[FWD_IN].valid && fwd_tok[FWD_IN].first) |-> (int'(prior) >= -LLR_MAX));
   end
   a_write_overlap :
   assert property (@(posedge i_clk) disable iff (flush) !(write_low && write_high_r));

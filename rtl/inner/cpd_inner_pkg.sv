@@ -22,6 +22,22 @@ package cpd_inner_pkg;
   localparam int WINS_MAX = 9;
 
   // ---------------------------------------------------------------------------
+  // Pipeline offsets from the schedule cycle
+  // ---------------------------------------------------------------------------
+  localparam int FWD_MET = 3;
+  localparam int FWD_IN = 4;
+  localparam int BWD_MET = 4;
+  localparam int BWD_IN = 5;
+  localparam int BRANCH = 7;
+  localparam int FWD_REC = FWD_IN + BRANCH;
+  localparam int BWD_REC = BWD_IN + BRANCH;
+  localparam int EXT_IN = BWD_REC;
+  localparam int EXT_LLR = EXT_IN + 7;
+  localparam int EXT_OUT = EXT_IN + 8;
+
+  localparam int WB_W = SYM_BITS_MAX * LLR_W + LLR_ROW_W + LANE_W;
+
+  // ---------------------------------------------------------------------------
   // Metric widths
   // ---------------------------------------------------------------------------
   localparam int X_W = 9;
