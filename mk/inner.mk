@@ -51,7 +51,7 @@ test-inner: $(INNER_STAMP) $(INNER_BUILD)/tb/cpd_inner_tb
 	done; exit $$fail
 
 # -----------------------------------------------------------------------------
-# The same engines in the MAX_M = 64 build
+# The MAX_M = 64 build, with the RAMs mapped onto the PDK macro models
 # -----------------------------------------------------------------------------
 INNER_CASES_64 := m16_easy m64_hard
 
@@ -59,10 +59,11 @@ TESTS += test-inner-max64
 
 .PHONY: test-inner-max64
 
-$(INNER_BUILD)/tb64/cpd_inner_tb: $(INNER_RTL) dv/unit/inner/cpd_inner_tb.sv
+$(INNER_BUILD)/tb64/cpd_inner_tb: $(INNER_RTL) dv/unit/inner/cpd_inner_tb.sv $(wildcard dv/models/*.sv)
 	@mkdir -p $(INNER_BUILD)/tb64
-	$(VERILATOR) $(INNER_VFLAGS) -GMAX_M=64 --top-module cpd_inner_tb --Mdir $(INNER_BUILD)/tb64 \
-	  $(INNER_RTL) dv/unit/inner/cpd_inner_tb.sv -o cpd_inner_tb
+	$(VERILATOR) $(INNER_VFLAGS) -GMAX_M=64 +define+CPD_RAM_MACROS --top-module cpd_inner_tb \
+	  --Mdir $(INNER_BUILD)/tb64 -f dv/models/cpd_fakeram.f $(INNER_RTL) \
+	  dv/unit/inner/cpd_inner_tb.sv -o cpd_inner_tb
 
 test-inner-max64: $(INNER_STAMP) $(INNER_BUILD)/tb64/cpd_inner_tb
 	@fail=0; for name in $(INNER_CASES_64); do \

@@ -197,9 +197,9 @@ module cpd_inner
   // ---------------------------------------------------------------------------
   // Window buffers
   // ---------------------------------------------------------------------------
-  // Every engine uses the same window buffer address in a cycle, because the
-  // schedule is position locked, so one wide RAM serves all of them. Steps
-  // past the end of a segment write entries that no real step reads.
+  // On the position-locked schedule every engine uses the same window buffer
+  // address in a cycle, and one wide RAM serves them all. Steps past the end
+  // of a segment write entries that no real step reads.
   tok_t fwd_d[FWD_REC+1];
   tok_t bwd_d[EXT_IN];
   logic wb_wr_en;

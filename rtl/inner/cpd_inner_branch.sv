@@ -43,7 +43,7 @@ module cpd_inner_branch
       low_llr[k] = i_llr[base+1+k];
     end
 
-    // Bits above the chunk are fixed within it: a[k] = chunk[base-1-k]
+    // Bit a[k] above the chunk is chunk bit base-1-k
     run_sum = '0;
     for (int k = 1; k < 3; k++) begin
       if (k < base && chunk_bits[base-1-k] == chunk_bits[base-k]) begin

@@ -200,7 +200,7 @@ module cpd_inner_ext
   end
 
   // ---------------------------------------------------------------------------
-  // Level 4: both start states
+  // Both start states, level 4
   // ---------------------------------------------------------------------------
   int unsigned base;
   logic        chunk4;
@@ -270,10 +270,10 @@ module cpd_inner_ext
   end
 
   // ---------------------------------------------------------------------------
-  // Level 5: partial results per bit
+  // Partial results per bit, level 5
   // ---------------------------------------------------------------------------
-  // Bits above the chunk are fixed in it: bit 0 takes the 16-value tree of one
-  // start state, and a higher one all 32 candidates for one value only.
+  // Bits above the chunk are fixed in it. Bit 0 takes the 16-value tree of one
+  // start state, and a higher bit all 32 candidates for one value only.
   logic [CHUNK_W-1:0] chunk5;
   mu_t                every;
   mu_t                part_nxt[SYM_BITS_MAX][2];
