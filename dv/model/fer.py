@@ -30,7 +30,8 @@ TARGET      = 1e-2
 GAP_LIMIT   = 0.3
 COARSE_STEP = 0.25
 FINE_STEP   = 0.1
-FINE_POINTS = 4
+ENOUGH_ERRORS = 50
+ROUND_BATCHES = 2
 
 # (name, M code, rate code, first and last coarse point in dB)
 CONFIGS = (
@@ -95,38 +96,54 @@ def check_channel():
 def run_points(pool, points, codewords, batch_sizes, cache, log, report_only=False):
     """Frame errors at every (model, config, dB) point.
 
-    Finished batches are kept in the cache file, so a run that was stopped
-    resumes where it was.
+    Batches run in rounds over all points, and a point stops once it has
+    ENOUGH_ERRORS errors. Finished batches are kept in the cache file, so a
+    run that was stopped resumes where it was.
     """
-    jobs = []
+    done_jobs = read_cache(cache)
+    pending = []
     for model, config, ns_db in points:
         size = min(batch_sizes[config[1]], codewords)
-        for index in range(math.ceil(codewords / size)):
-            jobs.append((model, config[1], config[2], round(ns_db, 3), index, size))
-    done_jobs = read_cache(cache)
+        pending.append([(model, config[1], config[2], round(ns_db, 3), index, size)
+                        for index in range(math.ceil(codewords / size))])
     totals = {}
-    todo = []
-    for job in jobs:
-        if job in done_jobs:
-            add_batch(totals, job, done_jobs[job])
-        else:
-            todo.append(job)
-    log(f"  {len(jobs) - len(todo)} of {len(jobs)} batches from the cache")
-    if report_only:
-        todo = []
-
-    # Round robin over the points, so a partial run covers all of them
-    todo.sort(key=lambda job: job[4])
-    done = 0
+    ran = 0
     with open(cache, "a", encoding="utf-8") as handle:
-        for job, errors in pool.imap_unordered(run_batch, todo):
-            add_batch(totals, job, errors)
-            handle.write("\t".join(str(field) for field in job) + f"\t{errors}\n")
-            handle.flush()
-            done += 1
-            if done % 20 == 0 or done == len(todo):
-                log(f"  {done}/{len(todo)} batches")
+        while any(pending):
+            todo = []
+            for jobs in pending:
+                while jobs and jobs[0] in done_jobs:
+                    add_batch(totals, jobs[0], done_jobs.pop(jobs[0]))
+                    jobs.pop(0)
+                if jobs and (totals.get(jobs[0][:4], (0, 0))[1] >= ENOUGH_ERRORS or
+                             clean_below(totals, jobs[0], codewords)):
+                    jobs.clear()
+                if jobs and not report_only:
+                    todo += jobs[:ROUND_BATCHES]
+                    del jobs[:ROUND_BATCHES]
+                elif report_only:
+                    jobs.clear()
+            for job, errors in pool.imap_unordered(run_batch, todo):
+                add_batch(totals, job, errors)
+                handle.write("\t".join(str(field) for field in job) + f"\t{errors}\n")
+                handle.flush()
+                ran += 1
+                if ran % 20 == 0:
+                    log(f"  {ran} batches run")
+    log(f"  {ran} batches run in all")
     return totals
+
+
+def clean_below(totals, job, codewords):
+    """True when a lower point of the same series is already well below 1e-2.
+
+    The FER falls with ns, so the points above it add nothing to the fit.
+    """
+    for key, (frames, errs) in totals.items():
+        if (key[:3] == job[:3] and key[3] < job[3] and frames >= codewords / 2 and
+                errs / frames < TARGET / 4):
+            return True
+    return False
 
 
 def add_batch(totals, job, errors):
@@ -219,12 +236,13 @@ def main():
                     extra += [(model, config, rows[0][0] - n * COARSE_STEP) for n in (1, 2)]
                 if rows[-1][2] > 0:
                     extra += [(model, config, rows[-1][0] + n * COARSE_STEP) for n in (1, 2)]
-        if not extra or args.report_only:
+        if not extra:
             break
         log(f"coarse grid widened by {len(extra)} points")
-        coarse_totals.update(run_points(pool, extra, args.coarse, batch_sizes, cache, log))
+        coarse_totals.update(run_points(pool, extra, args.coarse, batch_sizes, cache, log,
+                                        args.report_only))
 
-    # Fine grid below the first error-free coarse point
+    # Fine grid from the last failing to the first error-free coarse point
     fine = []
     for config in configs:
         for model in MODELS:
@@ -236,9 +254,10 @@ def main():
             if not clean:
                 log(f"{config[0]} {model}: FER never below 1/{args.coarse} up to {config[4]} dB")
                 continue
-            centre = clean[0] - FINE_STEP
-            half = FINE_POINTS // 2
-            fine += [(model, config, centre + (n - half) * FINE_STEP) for n in range(FINE_POINTS)]
+            failing = [db for db, frames, errs in rows if errs >= frames / 4 and db < clean[0]]
+            low = failing[-1] if failing else clean[0] - COARSE_STEP
+            count = int(math.floor((clean[0] - low) / FINE_STEP + 1e-6))
+            fine += [(model, config, clean[0] - n * FINE_STEP) for n in range(count + 1)]
     log(f"fine grid, {len(fine)} points of {args.fine} codewords")
     fine_totals = run_points(pool, fine, args.fine, batch_sizes, cache, log, args.report_only)
     pool.close()
