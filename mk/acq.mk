@@ -8,7 +8,7 @@ ACQ_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               -CFLAGS -O1 -j 2 --top-module tb_acq
 ACQ_SRC    := $(shell cat rtl/acq/acq.f rtl/ingest/ingest.f rtl/track/track.f | grep -v '^//') \
               dv/unit/acq/tb_acq.sv dv/unit/acq/acq_tb.f
-ACQ_CASES  := ppm0 ppm_pos ppm_neg slip_pos slip_neg full8 nb0 bgonly miss srst reset \
+ACQ_CASES  := ppm0 ppm_pos ppm_neg slip_pos slip_neg full8 nb0 bgonly miss srst reset winerr \
               watch16 watch32 watch64 watch128 stop
 ACQ_TESTS  := $(addprefix test-acq-,$(ACQ_CASES)) test-acq-accept-subset
 

@@ -140,10 +140,14 @@ o_new_preamble 1     With o_acq_preset, for a preamble found during a
 
 The sync threshold is set at the preset as
 
-   Y = max((S·i_sync_floor) div 1024, (B·i_sync_bg_mul) div 1024)
+   Y = max(((S − S1)·i_sync_floor) div 1024, (B·i_sync_bg_mul) div 1024)
 
-saturated to 10 bits. The first term is a fraction of the signal expected
-over the marker, and the second a multiple of its expected background. With
+saturated to 10 bits, where S1 is the signal S found at the end of the
+first epoch and S − S1 is taken as 0 when negative. The first term is a
+fraction of the signal expected over the marker. It takes the signal of the
+second epoch alone, which the preamble fills, because the first epoch may
+hold only part of it. The second term is a multiple of the background
+expected over the marker. With
 no background the second term is zero, and the first keeps a partial match
 one symbol early from passing.
 
@@ -229,14 +233,17 @@ Port            Width Default Meaning
 =============== ===== ======= =================================================
 i_det_min       12    32      Least signal S for a detection
 i_det_bg_mul    8     16      Signal against background E, in sixteenths
-i_sync_floor    8     48      Sync floor against S, in 1/1024
+i_sync_floor    8     124     Sync floor against S − S1, in 1/1024
 i_sync_bg_mul   8     14      Sync threshold against B, in 1/1024
 i_sync_window   10    400     Sync symbols searched after a preset
 =============== ===== ======= =================================================
 
-With the defaults, Y is about 22 at ns = 2 against about 50 photons in
-a full match. The background term is twice the expected background of the
-31 marker slots.
+With the defaults, Y is about 28 at ns = 2, about half of the 53 photons
+expected in a full match. The floor rather than the background term sets Y
+up to about nb = 0.45, and keeps the Poisson tail of the background over 31
+slots below the threshold in the hundreds of evaluations of one search. The
+background term is twice the expected background of the 31 marker slots and
+takes over at high background.
 
 Timing budget
 -------------

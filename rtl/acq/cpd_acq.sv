@@ -146,6 +146,18 @@ module cpd_acq
     end
   end
 
+  // Signal of the first epoch, for the sync floor
+  logic [SUM4_W-1:0] base_signal_r;
+  logic [SUM4_W-1:0] peak_signal;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart_r) begin
+      base_signal_r <= '0;
+    end else if (epoch_end && !second_r) begin
+      base_signal_r <= peak_signal;
+    end
+  end
+
   // Search outcome of the current epoch
 
   always_ff @(posedge i_clk) begin
@@ -203,11 +215,13 @@ module cpd_acq
       .i_det_bg_mul  (i_det_bg_mul),
       .i_sync_floor  (i_sync_floor),
       .i_sync_bg_mul (i_sync_bg_mul),
+      .i_base_signal (base_signal_r),
       .o_winner_valid(winner_valid),
       .o_hyp         (winner_hyp),
       .o_bin         (winner_bin),
       .o_done        (peak_done),
       .o_detect      (peak_detect),
+      .o_signal      (peak_signal),
       .o_sync_thr    (sync_thr)
   );
 

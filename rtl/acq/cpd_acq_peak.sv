@@ -20,12 +20,14 @@ module cpd_acq_peak
     input  logic [     MUL_W-1:0]            i_det_bg_mul,
     input  logic [     MUL_W-1:0]            i_sync_floor,
     input  logic [     MUL_W-1:0]            i_sync_bg_mul,
+    input  logic [    SUM4_W-1:0]            i_base_signal,
     // Result
     output logic                             o_winner_valid,
     output logic [     HYP_W-1:0]            o_hyp,
     output logic [ BIN_IDX_W-1:0]            o_bin,
     output logic                             o_done,
     output logic                             o_detect,
+    output logic [    SUM4_W-1:0]            o_signal,
     output logic [SYNC_THR_W-1:0]            o_sync_thr
 );
 
@@ -253,13 +255,19 @@ module cpd_acq_peak
   localparam int FLOOR_W = SUM4_W + MUL_W;
   localparam int BGTHR_W = TOTAL_W + MUL_W;
 
+  // The floor takes the signal of the second epoch alone, which the
+  // preamble fills, because the first may hold only part of it.
+  logic [SUM4_W-1:0] added;
+
+  assign added = (signal_r > i_base_signal) ? signal_r - i_base_signal : '0;
+
   logic [SYNC_THR_W-1:0] sync_thr_r;
 
   always_ff @(posedge i_clk) begin
     logic [FLOOR_W-1:0] floor;
     logic [BGTHR_W-1:0] bg_thr;
     logic [BGTHR_W-1:0] thr;
-    floor  = FLOOR_W'(signal_r) * FLOOR_W'(i_sync_floor);
+    floor  = FLOOR_W'(added) * FLOOR_W'(i_sync_floor);
     bg_thr = BGTHR_W'(bg_d_r) * BGTHR_W'(i_sync_bg_mul);
     thr    = (BGTHR_W'(floor) > bg_thr) ? BGTHR_W'(floor) : bg_thr;
     thr    = thr >> BG_SHIFT;
@@ -291,6 +299,7 @@ module cpd_acq_peak
   assign o_done         = dec_done_r;
   assign o_detect       = detect_r;
   assign o_sync_thr     = sync_thr_r;
+  assign o_signal       = signal_r;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -42,7 +42,7 @@ package cpd_acq_pkg;
 
   localparam int DET_MIN_DEFAULT = 32;
   localparam int DET_BG_MUL_DEFAULT = 16;
-  localparam int SYNC_FLOOR_DEFAULT = 48;
+  localparam int SYNC_FLOOR_DEFAULT = 124;
   localparam int SYNC_BG_MUL_DEFAULT = 14;
   localparam int SYNC_WIN_DEFAULT = 400;
 

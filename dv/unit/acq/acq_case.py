@@ -78,6 +78,9 @@ def build(case, seed):
     elif case == "full8":
         link.ns, link.nb = 3.0, 1.2
         bursts = [burst(0, payload(0, rng, symbols=400))]
+    elif case == "winerr":
+        link.nb = 0.3
+        bursts = [burst(0, payload(0, rng, symbols=400))]
     elif case == "nb0":
         link.nb = 0.0
         link.ppm = float(rng.uniform(-50, 50))
@@ -140,6 +143,11 @@ def generate(case, seed):
         lead_slots = lead + 100
     stream = photon.generate(bursts, link, rng, first_tick, tail_slots=tail, lead_slots=lead_slots)
     stream = photon.scatter_lanes(stream, rng)
+
+    # Events with a wrong window number must be ignored
+    stream.bad = np.zeros(stream.cycles.size, dtype=bool)
+    if case == "winerr":
+        stream.bad = rng.random(stream.cycles.size) < 0.2
     return stream, mode, expect, link
 
 
@@ -154,6 +162,7 @@ def write_case(out, stream, mode, settings, rng, resets=(0, 0, 0, 0)):
                 f"{settings.sync_floor} {settings.sync_bg_mul} {settings.sync_window} "
                 f"{' '.join(str(r) for r in resets)}\n")
     stamps = photon.timestamp(stream.ticks)
+    stamps = np.where(stream.bad, stamps ^ (1 << 7), stamps)
     with open(os.path.join(out, "events.txt"), "w") as f:
         order = np.flatnonzero(np.diff(stream.cycles, prepend=-1) != 0)
         bounds = np.append(order, stream.cycles.size)
@@ -215,7 +224,8 @@ def check(stream, expect, settings, log_rows, ncycles, quiet=False):
     errors = []
     fields = FieldLog(log_rows)
     evs = [(k, v) for k, v in log_rows if k in ("preset", "frame", "found", "miss")]
-    events = acq_ref.Events(stream.cycles, stream.ticks % TICKS_PER_WIN)
+    good = ~stream.bad
+    events = acq_ref.Events(stream.cycles[good], stream.ticks[good] % TICKS_PER_WIN)
     fold_start = ENABLE_CYCLE + 1
     srst_at, srst_len, rst_at, rst_len = expect["resets"]
     if srst_len or rst_len:

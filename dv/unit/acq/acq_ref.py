@@ -36,7 +36,7 @@ COUNT_MAX     = 15
 class Settings:
     det_min:     int = 32
     det_bg_mul:  int = 16
-    sync_floor:  int = 48
+    sync_floor:  int = 124
     sync_bg_mul: int = 14
     sync_window: int = 400
 
@@ -101,7 +101,7 @@ def fold_counts(events, fold_start, first, last):
     return counts
 
 
-def peak_search(bins, settings, end_window=0):
+def peak_search(bins, settings, end_window=0, base_signal=0):
     """Peak, background, signal, decision and sync threshold of one fold."""
     bins = np.minimum(bins, BIN_MAX)
     roll = [np.roll(bins, -k, axis=1) for k in range(-2, 6)]
@@ -120,7 +120,8 @@ def peak_search(bins, settings, end_window=0):
     share = (BG_SHARE * background) >> 10
     signal = max(peak - share, 0)
     detect = signal >= settings.det_min and 16 * signal >= settings.det_bg_mul * share
-    threshold = max((signal * settings.sync_floor) >> 10,
+    added = max(signal - base_signal, 0)
+    threshold = max((added * settings.sync_floor) >> 10,
                     (background * settings.sync_bg_mul) >> 10)
     return Search(end_window, detect, h, b, peak, background, share, signal,
                   min(threshold, 1023))
@@ -131,10 +132,11 @@ def run_fold(events, fold_start, limit, settings, log=None):
     epoch = fold_start
     bins = np.zeros((HYPS, BINS), dtype=np.int64)
     second = False
+    base = 0
     while epoch + EPOCH_WINDOWS <= limit:
         bins = bins + fold_counts(events, fold_start, epoch, epoch + FOLD_WINDOWS)
         bins = np.minimum(bins, BIN_MAX)
-        result = peak_search(bins, settings, epoch + FOLD_WINDOWS)
+        result = peak_search(bins, settings, epoch + FOLD_WINDOWS, base if second else 0)
         if log is not None:
             log.append(result)
         nxt = epoch + EPOCH_WINDOWS
@@ -144,6 +146,7 @@ def run_fold(events, fold_start, limit, settings, log=None):
                           result.threshold, fold_start)
         if result.detect:
             second = True
+            base = result.signal
         else:
             second = False
             bins[:] = 0
