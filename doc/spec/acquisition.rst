@@ -258,6 +258,32 @@ marker arrives. The earliest preset comes about 220 symbols into the
 preamble, so a search window of 400 Sync symbols reaches past the marker in
 every case.
 
+Acceptance results
+------------------
+
+The acceptance run (make acq-acceptance) sends 200 bursts at ns = 2 and
+nb = 0.05, with rate offsets drawn across ±50 ppm and burst starts drawn
+across the fold epochs, and 200 stretches of background alone at nb = 0.05,
+each 1,500 symbols long. The reference folds and searches as this chapter
+states and correlates the marker on the preset NCO without loop
+corrections. The RTL runs with cpd_ingest and cpd_track. Each of its presets
+is checked bit for bit against the reference, and each frame pulse against
+the sent timing. The results are given in the following table.
+
+========= =============================== ==========================
+Run       Frame locks within the preamble False syncs
+========= =============================== ==========================
+Target    At least 198 of 200             At most 1 of 200
+Reference 199 of 200                      0 of 200
+RTL       200 of 200                      0 of 200
+========= =============================== ==========================
+
+The presets came between preamble symbols 216 and 384. The rate error of
+the preset was 16 ppm at the median and 62 ppm at most, which the tracking
+loop removes before the marker. The one reference miss has no loop to
+follow its rate error. make test runs the first 8 bursts and 8 background
+stretches of the same sets through the RTL.
+
 Ports
 -----
 
