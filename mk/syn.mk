@@ -6,7 +6,7 @@ SYN_BUILD   := $(BUILD_DIR)/syn
 DESIGN      ?= cpd_top
 SYN_PATHS   ?= 20
 SYN_UNITS   := cpd_ingest cpd_track cpd_chest cpd_cwbuf cpd_outer cpd_dbuf cpd_seq \
-               cpd_llrmem cpd_inner cpd_ctl
+               cpd_llrmem cpd_inner cpd_ctl cpd_acq
 
 # -----------------------------------------------------------------------------
 # Sources of each design
@@ -25,6 +25,7 @@ SYN_FLIST_cpd_dbuf     := rtl/dec/dec.f
 SYN_FLIST_cpd_seq      := rtl/dec/dec.f
 SYN_FLIST_cpd_llrmem   := rtl/dec/dec.f
 SYN_FLIST_cpd_ctl      := rtl/ctl/ctl.f
+SYN_FLIST_cpd_acq      := rtl/ingest/ingest.f rtl/acq/acq.f
 
 SYN_FLIST ?= $(SYN_FLIST_$(DESIGN))
 
@@ -35,6 +36,12 @@ syn_expand = $(foreach word,$(filter-out -f,$(shell sed -e 's://.*$$::' $(1))),$
 # Unit lists leave out the package and the shared wrappers
 SYN_FILES = $(abspath $(if $(filter cpd_top,$(DESIGN)),,$(SYN_CORE)) \
             $(foreach list,$(SYN_FLIST),$(call syn_expand,$(list))))
+
+# Large designs keep modules above the flow's minimum size, so that each of the
+# 16 identical engines is mapped once
+SYN_HIER_cpd_top       := 1
+SYN_HIER_cpd_inner     := 1
+SYN_HIER = $(or $(SYN_HIER_$(DESIGN)),0)
 
 # The soft reset register of the top level, left out of timing like the ports
 SYN_RESET_REGS_cpd_top := *u_srst.active_r*
@@ -48,7 +55,8 @@ SYN_RESULTS  = $(SYN_WORK)/results/asap7/$(DESIGN)/base
 SYN_REPORTS  = $(SYN_WORK)/reports/asap7/$(DESIGN)/base
 SYN_FLOW     = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
                DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) \
-               SYN_DESIGN=$(DESIGN) SYN_ROOT=$(CURDIR) SYN_FILES="$(SYN_FILES)"
+               SYN_DESIGN=$(DESIGN) SYN_ROOT=$(CURDIR) SYN_FILES="$(SYN_FILES)" \
+               SYNTH_HIERARCHICAL=$(SYN_HIER)
 
 .PHONY: synth synth-units synth-table $(addprefix synth-,$(SYN_UNITS))
 
@@ -64,7 +72,7 @@ synth:
 	  SYN_RESET_REGS='$(SYN_RESET_REGS)' \
 	  sta -no_splash -exit syn/sta.tcl > $(SYN_WORK)/sta_wc.txt 2>&1
 	$(PYTHON) syn/summary.py --design $(DESIGN) --stat $(SYN_REPORTS)/synth_stat.txt \
-	  --netlist $(SYN_RESULTS)/1_2_yosys.v --sta $(SYN_WORK)/sta_wc.txt \
+	  --sta $(SYN_WORK)/sta_wc.txt \
 	  --out $(SYN_WORK)/summary.json
 
 $(addprefix synth-,$(SYN_UNITS)): synth-%:

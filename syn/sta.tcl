@@ -21,7 +21,16 @@ if {[llength $reset_regs] > 0} {
   set_false_path -from $reset_regs
 }
 
-# Summary
+# Leaf cells, registers and macros
+set macros [get_cells -hierarchical -filter {ref_name =~ fake*} *]
+puts "SECTION cells"
+puts "cells [llength [get_cells -hierarchical -filter {is_hierarchical == 0} *]]"
+puts "flops [expr {[llength [all_registers -cells]] - [llength $macros]}]"
+foreach macro $macros {
+  puts "macro [get_property $macro ref_name] [get_full_name $macro]"
+}
+
+# Slack
 puts "SECTION wns"
 report_worst_slack -max -digits 1
 report_tns -digits 1

@@ -9,10 +9,10 @@ import re
 import sys
 from pathlib import Path
 
-MACRO_RE = re.compile(r"^\s*(fake(?:ram7?|regfile)_(\d+)x(\d+))\s+(\S+)\s*\(")
-CELLS_RE = re.compile(r"^\s*(\d+)\s+(\S+)\s+cells\s*$")
-AREA_RE = re.compile(r"Chip area for module .*: ([0-9.]+)")
-SEQ_RE = re.compile(r"^\s*(\d+)\s+\S+\s+(DFF\w+|fake\w+)\s*$")
+MACRO_RE = re.compile(r"^macro (fake(?:ram7?|regfile)_(\d+)x(\d+)) (\S+)$")
+AREA_RE = re.compile(r"Chip area for (?:top )?module .*: ([0-9.]+)")
+CELLS_RE = re.compile(r"^cells (\d+)$")
+FLOPS_RE = re.compile(r"^flops (\d+)$")
 WNS_RE = re.compile(r"^worst slack max (\S+)")
 TNS_RE = re.compile(r"^tns max (\S+)")
 HOLD_RE = re.compile(r"^worst slack min (\S+)")
@@ -37,31 +37,23 @@ def number(pattern, text, what):
     raise ParseError(f"no {what}")
 
 
-def parse_stat(path):
-    cells = None
-    area = None
-    flops = 0
-    for line in Path(path).read_text().splitlines():
-        if (match := CELLS_RE.match(line)) and cells is None:
-            cells = int(match.group(1))
-        elif match := AREA_RE.search(line):
-            area = float(match.group(1))
-        elif (match := SEQ_RE.match(line)) and match.group(2).startswith("DFF"):
-            flops += int(match.group(1))
-    if cells is None or area is None:
-        raise ParseError(f"no cell count or area in {path}")
-    return cells, area, flops
+# The last area line is the top module, also in a hierarchical netlist
+def parse_area(path):
+    areas = [float(match.group(1)) for match in AREA_RE.finditer(Path(path).read_text())]
+    if not areas:
+        raise ParseError(f"no area in {path}")
+    return areas[-1]
 
 
 # Tiles are grouped by the wrapper that holds them, with array indices folded
-def parse_macros(path):
+def parse_macros(text):
     groups = {}
-    for line in Path(path).read_text().splitlines():
+    for line in text.splitlines():
         match = MACRO_RE.match(line)
         if not match:
             continue
         macro, depth, width, name = match.groups()
-        wrapper = re.sub(r"\[\d+\]", "[*]", name.lstrip("\\").split(".g_macros")[0])
+        wrapper = re.sub(r"\[\d+\]", "[*]", name.split(".g_macros")[0])
         key = f"{wrapper} {macro}"
         entry = groups.setdefault(key, {"wrapper": wrapper, "macro": macro, "tiles": 0, "bits": 0})
         entry["tiles"] += 1
@@ -71,9 +63,10 @@ def parse_macros(path):
 
 def parse_sta(path):
     text = Path(path).read_text()
-    errors = [line for line in text.splitlines() if line.startswith("Error")]
+    errors = [line for line in text.splitlines() if line.startswith(("Error", "Warning: no"))]
     if errors:
         raise ParseError(f"timing run failed: {errors[0]}")
+    cells = section(text, "cells")
     summary = section(text, "wns")
     endpoints = section(text, "endpoints")
     rows = []
@@ -84,6 +77,9 @@ def parse_sta(path):
     if not rows:
         raise ParseError("no endpoints in the timing report")
     return {
+        "cells": int(number(CELLS_RE, cells, "cell count")),
+        "flops": int(number(FLOPS_RE, cells, "flop count")),
+        "macros": parse_macros(cells),
         "wns": number(WNS_RE, summary, "worst setup slack"),
         "tns": number(TNS_RE, summary, "total negative slack"),
         "hold": number(HOLD_RE, section(text, "hold"), "worst hold slack"),
@@ -92,17 +88,16 @@ def parse_sta(path):
 
 
 def summarize(args):
-    cells, area, flops = parse_stat(args.stat)
-    macros = parse_macros(args.netlist)
+    area = parse_area(args.stat)
     timing = parse_sta(args.sta)
+    cells = timing["cells"]
+    flops = timing["flops"]
+    macros = timing["macros"]
     result = {
         "design": args.design,
-        "cells": cells,
         "area_um2": area,
-        "flops": flops,
         "macro_tiles": sum(entry["tiles"] for entry in macros),
         "macro_bits": sum(entry["bits"] for entry in macros),
-        "macros": macros,
         **timing,
     }
     Path(args.out).write_text(json.dumps(result, indent=1) + "\n")
@@ -144,7 +139,6 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--design")
     parser.add_argument("--stat")
-    parser.add_argument("--netlist")
     parser.add_argument("--sta")
     parser.add_argument("--out")
     parser.add_argument("--table", nargs="+")
