@@ -279,10 +279,11 @@ RTL       200 of 200                      0 of 200
 ========= =============================== ==========================
 
 The presets came between preamble symbols 216 and 384. The rate error of
-the preset was 16 ppm at the median and 62 ppm at most, which the tracking
-loop removes before the marker. The one reference miss has no loop to
-follow its rate error. make test runs the first 8 bursts and 8 background
-stretches of the same sets through the RTL.
+the preset was 16 ppm at the median and 62 ppm at most, because quarter-slot
+bins separate neighbouring hypotheses only weakly over 256 symbols. The
+tracking loop takes up the rest in the RTL runs. The one reference miss has
+no loop to follow its rate error. make test runs the first 8 bursts and 8
+background stretches of the same sets through the RTL.
 
 Ports
 -----
