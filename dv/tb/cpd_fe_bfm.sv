@@ -21,6 +21,7 @@ module cpd_fe_bfm
   int                              line_epoch;
   longint                          line_cycle;
   logic   [FE_LANES-1:0]           line_mask;
+  logic   [FE_LANES-1:0]           line_bad;
   logic   [FE_LANES-1:0][TS_W-1:0] line_ts;
 
   longint                          events_sent;
@@ -58,10 +59,11 @@ module cpd_fe_bfm
     )) begin
       fields = $fscanf(
           fd,
-          "%h %h %h %h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h %h\n",
           line_epoch,
           line_cycle,
           line_mask,
+          line_bad,
           ts[0],
           ts[1],
           ts[2],
@@ -71,7 +73,7 @@ module cpd_fe_bfm
           ts[6],
           ts[7]
       );
-      if (fields == 11) begin
+      if (fields == 12) begin
         for (int lane = 0; lane < FE_LANES; lane++) line_ts[lane] = ts[lane][TS_W-1:0];
         have_line = 1'b1;
         return;
@@ -104,9 +106,10 @@ module cpd_fe_bfm
       end
       if (have_line && line_epoch == i_epoch && line_cycle == longint'(i_timebase)) begin
         for (int lane = 0; lane < FE_LANES; lane++) begin
-          if (line_mask[lane] && line_ts[lane][TS_W-1:TICK_W] != i_timebase[WIN_W-1:0]) begin
-            $display("FE-BFM ERROR: lane %0d window %0h at time base %0h", lane,
-                     line_ts[lane][TS_W-1:TICK_W], i_timebase[WIN_W-1:0]);
+          if (line_mask[lane] &&
+              (line_ts[lane][TS_W-1:TICK_W] != i_timebase[WIN_W-1:0]) != line_bad[lane]) begin
+            $display("FE-BFM ERROR: lane %0d window %0h at time base %0h, bad %0b", lane,
+                     line_ts[lane][TS_W-1:TICK_W], i_timebase[WIN_W-1:0], line_bad[lane]);
             errors++;
           end
         end

@@ -179,11 +179,12 @@ def timestamp(ticks):
 
 
 def write_events(path, epochs, rng):
-    """Write cycles with events as 'epoch cycle mask ts0 .. ts7' in hex.
+    """Write cycles with events as 'epoch cycle mask bad ts0 .. ts7' in hex.
 
     epochs is a list of Stream objects, one for each time i_rst_n is
     released. A stream may carry its own window numbers (stream.windows) to
-    present events in the wrong window. Lanes without an event carry random
+    present events in the wrong window, which the bad mask marks. Lanes
+    without an event carry random
     timestamps, which the block must ignore.
     """
     with open(path, "w") as out:
@@ -196,12 +197,15 @@ def write_events(path, epochs, rng):
                 stamps = (windows.astype(np.int64) << 7) | (stream.ticks % TICKS_PER_CYCLE)
             order = np.flatnonzero(np.diff(stream.cycles, prepend=-1) != 0)
             bounds = np.append(order, stream.cycles.size)
+            wrong = stamps >> 7 != stream.cycles % WINDOW_MOD
             for begin, end in zip(bounds[:-1], bounds[1:]):
                 lane_ts = rng.integers(0, 1 << 20, FE_LANES)
                 mask = 0
+                bad = 0
                 for k in range(begin, end):
                     lane = int(stream.lanes[k])
                     mask |= 1 << lane
+                    bad |= int(wrong[k]) << lane
                     lane_ts[lane] = stamps[k]
                 fields = " ".join(f"{int(value):05x}" for value in lane_ts)
-                out.write(f"{epoch:x} {int(stream.cycles[begin]):x} {mask:02x} {fields}\n")
+                out.write(f"{epoch:x} {int(stream.cycles[begin]):x} {mask:02x} {bad:02x} {fields}\n")
