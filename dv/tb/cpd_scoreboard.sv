@@ -58,6 +58,7 @@ module cpd_scoreboard
   int      latency_over;
   int      records_cut;
   int      epoch_last;
+  int      bad_beats     [int];
 
   initial begin
     errors        = 0;
@@ -198,6 +199,8 @@ module cpd_scoreboard
         if (expected.tdata !== i_tdata || expected.tuser !== i_tuser || expected.tlast !== i_tlast)
         begin
           mismatches++;
+          bad_beats[expected.record] = bad_beats.exists(expected.record) ?
+              bad_beats[expected.record] + 1 : 1;
           if (mismatches <= REPORT_MAX) begin
             $display("SCOREBOARD MISMATCH: record %0d beat %0d at cycle %0d", expected.record,
                      expected.beat, i_timebase);
@@ -234,6 +237,19 @@ module cpd_scoreboard
   function automatic bit all_received();
     return section_end.exists(section_epoch) ? pointer >= section_end[section_epoch] : 1'b1;
   endfunction
+
+  task automatic report_records();
+    int shown = 0;
+    foreach (bad_beats[record]) begin
+      if (shown++ < 20)
+        $display(
+            "SCOREBOARD RECORD %0d: %0d of %0d beats differ",
+            record,
+            bad_beats[record],
+            exp_records[record].beats
+        );
+    end
+  endtask
 
   function automatic int outstanding();
     return section_end.exists(section_epoch) ? section_end[section_epoch] - pointer : 0;

@@ -357,6 +357,7 @@ module cpd_tb_top
           u_sb.latency_count,
           u_sb.latency_limit
       );
+    u_sb.report_records();
     if (u_sb.records_cut > 0) $display("MEASURE records cut by reset %0d", u_sb.records_cut);
     if (u_fe.lines_cut > 0) $display("MEASURE event cycles cut by reset %0d", u_fe.lines_cut);
     if (total == 0) begin
