@@ -118,9 +118,10 @@ module cpd_inner_engine
   // Count words
   // ---------------------------------------------------------------------------
   // The two passes share the single-port bank. The forward pass reads on even
-  // schedule cycles and the backward pass on odd ones.
-  logic [   CB_LAT-1:0] fwd_read_r;
-  logic [   CB_LAT-1:0] bwd_read_r;
+  // schedule cycles and the backward pass on odd ones. Requests leave from
+  // registers and the data returns three cycles after the schedule cycle.
+  logic [     CB_LAT:0] fwd_read_r;
+  logic [     CB_LAT:0] bwd_read_r;
   logic [CB_ADDR_W-1:0] fwd_word;
   logic [CB_ADDR_W-1:0] bwd_word;
   logic [CB_WORD_W-1:0] fwd_word_r;
@@ -128,26 +129,32 @@ module cpd_inner_engine
   logic                 fwd_half;
   logic                 bwd_half;
 
-  assign fwd_word     = word_of(fwd_tok[0].step, fwd_tok[0].chunk[CHUNK_W-1:1]);
-  assign bwd_word     = word_of(bwd_tok[0].step, bwd_tok[0].chunk[CHUNK_W-1:1]);
-  assign o_cb_rd_en   = i_odd ? bwd_tok[0].valid : fwd_tok[0].valid;
-  assign o_cb_rd_addr = i_odd ? bwd_word : fwd_word;
+  assign fwd_word = word_of(fwd_tok[0].step, fwd_tok[0].chunk[CHUNK_W-1:1]);
+  assign bwd_word = word_of(bwd_tok[0].step, bwd_tok[0].chunk[CHUNK_W-1:1]);
+  always_ff @(posedge i_clk) begin
+    if (flush) begin
+      o_cb_rd_en <= 1'b0;
+    end else begin
+      o_cb_rd_en <= i_odd ? bwd_tok[0].valid : fwd_tok[0].valid;
+    end
+    o_cb_rd_addr <= i_odd ? bwd_word : fwd_word;
+  end
 
   always_ff @(posedge i_clk) begin
     if (flush) begin
       fwd_read_r <= '0;
       bwd_read_r <= '0;
     end else begin
-      fwd_read_r <= {fwd_read_r[CB_LAT-2:0], !i_odd && fwd_tok[0].valid};
-      bwd_read_r <= {bwd_read_r[CB_LAT-2:0], i_odd && bwd_tok[0].valid};
+      fwd_read_r <= {fwd_read_r[CB_LAT-1:0], !i_odd && fwd_tok[0].valid};
+      bwd_read_r <= {bwd_read_r[CB_LAT-1:0], i_odd && bwd_tok[0].valid};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (fwd_read_r[CB_LAT-1]) begin
+    if (fwd_read_r[CB_LAT]) begin
       fwd_word_r <= i_cb_rd_data;
     end
-    if (bwd_read_r[CB_LAT-1]) begin
+    if (bwd_read_r[CB_LAT]) begin
       bwd_word_r <= i_cb_rd_data;
     end
   end
@@ -213,13 +220,16 @@ module cpd_inner_engine
   assign read_low  = fwd_tok[0].valid && fwd_tok[0].first && !i_first_iter;
   assign read_high = fwd_tok[0].valid && (fwd_tok[0].chunk == CHUNK_W'(1)) && !i_first_iter;
 
-  always_comb begin
+  always_ff @(posedge i_clk) begin
     for (int p = 0; p < PORTS; p++) begin
       if (read_low) begin
-        o_rd_req[p] = low_req_r[p];
+        o_rd_req[p] <= low_req_r[p];
       end else begin
-        o_rd_req[p]    = high_req_r[p];
-        o_rd_req[p].en = read_high && (p + PORTS < int'(sym_bits_m));
+        o_rd_req[p]    <= high_req_r[p];
+        o_rd_req[p].en <= read_high && (p + PORTS < int'(sym_bits_m));
+      end
+      if (flush) begin
+        o_rd_req[p].en <= 1'b0;
       end
     end
   end

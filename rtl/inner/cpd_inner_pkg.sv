@@ -24,10 +24,10 @@ package cpd_inner_pkg;
   // ---------------------------------------------------------------------------
   // Pipeline offsets from the schedule cycle
   // ---------------------------------------------------------------------------
-  localparam int FWD_MET = 3;
-  localparam int FWD_IN = 4;
-  localparam int BWD_MET = 4;
-  localparam int BWD_IN = 5;
+  localparam int FWD_MET = 4;
+  localparam int FWD_IN = 5;
+  localparam int BWD_MET = 5;
+  localparam int BWD_IN = 6;
   localparam int BRANCH = 7;
   localparam int FWD_REC = FWD_IN + BRANCH;
   localparam int BWD_REC = BWD_IN + BRANCH;
