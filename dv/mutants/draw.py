@@ -21,13 +21,18 @@ HEADER = (
 
 # Lines that belong to control: state machines, handshakes and counters
 CONTROL_RE = re.compile(
-    r"(state|_st\b|rst|valid|ready|busy|done|start|count|cnt|ptr|_en\b|_en_|enable|"
+    r"(state|_st\b|valid|ready|busy|done|start|count|cnt|ptr|_en\b|_en_|enable|"
     r"full|empty|last|first|req|ack|grant|flag|abort|drop|free|hold|stall)", re.IGNORECASE)
 
 SKIP_RE = re.compile(
     r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|"
     r"logic|wire|reg|bit|int|genvar|function|endfunction|task|endtask|assert|assume|"
-    r"cover|a_\w+\s*:|c_\w+\s*:|\.|\)|begin|end\b|else\s*$|default:\s*$)")
+    r"cover|a_\w+\s*:|c_\w+\s*:|\.|\)|begin|end\b|else\s*$|default:\s*$|for\s*\(|"
+    r"[A-Z][A-Z0-9_]*\s*=.*,\s*$)")
+
+# Reset conditions fail every test at once, and table entries only renumber
+RESET_RE = re.compile(r"\bi_rst_n\b")
+TABLE_RE = re.compile(r"^\s*\d+'[dhb][0-9a-fA-F_]+\s*:")
 
 
 # -----------------------------------------------------------------------------
@@ -57,9 +62,11 @@ def op_lt(line):
 
 def op_plus(line):
     code = line.split("//")[0]
-    found = re.search(r"[^+]\+(?![+:=])", code)
-    if found and "+:" not in code[found.start():found.start() + 3]:
+    for found in re.finditer(r"[^+]\+(?![+:=])", code):
         index = found.start() + 1
+        # A sum inside a cast width changes the width, not the value
+        if re.match(r"\+\s*\w+\s*\)'", code[index:]):
+            continue
         return line[:index] + "-" + line[index + 1:]
     return None
 
@@ -79,12 +86,15 @@ def op_constant(line):
     return None
 
 
+ENABLE_RE = re.compile(r"(_en($|_)|valid|ready|_we($|_)|start)")
+
+
 def op_stuck(line):
-    found = re.match(r"^(\s*assign\s+\w*(_en|valid|ready|_we|start)\w*\s*=\s*)(.+);", line)
-    if found:
+    found = re.match(r"^(\s*assign\s+(\w+)\s*=\s*)(.+);", line)
+    if found and ENABLE_RE.search(found.group(2)):
         return found.group(1) + "1'b1;" + line[found.end():]
-    found = re.search(r"\bif \((\w*(_en|valid|ready|_we|start)\w*)\)", line)
-    if found:
+    found = re.search(r"\bif \((\w+)\)", line)
+    if found and ENABLE_RE.search(found.group(1)):
         return line[:found.start(1)] + "1'b1" + line[found.end(1):]
     return None
 
@@ -95,7 +105,8 @@ def op_swap(line):
         return (line[:found.start(1)] + found.group(2) + " : " + found.group(1) +
                 line[found.end(2):])
     found = re.search(r"=\s*([\w.\[\]]+)\s*-\s*([\w.\[\]]+)\s*;", line)
-    if found and found.group(1) != found.group(2):
+    if (found and found.group(1) != found.group(2) and
+            all(g.count("[") == g.count("]") for g in found.groups())):
         return (line[:found.start(1)] + found.group(2) + " - " + found.group(1) +
                 line[found.end(2):])
     return None
@@ -145,7 +156,9 @@ def unit_files(root, unit):
     with open(flist, encoding="utf-8") as handle:
         for raw in handle:
             entry = raw.split("//")[0].strip()
-            if entry.endswith(".sv") and entry.startswith(f"rtl/{unit}/"):
+            # Packages hold types and constant tables, not logic
+            if (entry.endswith(".sv") and entry.startswith(f"rtl/{unit}/") and
+                    not entry.endswith("_pkg.sv")):
                 files.append(entry)
     return files
 
@@ -164,7 +177,8 @@ def candidates(root, units, taken):
                     if text.startswith("`endif"):
                         in_checks = False
                     continue
-                if (path, number) in taken or SKIP_RE.match(text) or not text.strip():
+                if ((path, number) in taken or SKIP_RE.match(text) or not text.strip() or
+                        RESET_RE.search(text) or TABLE_RE.match(text)):
                     continue
                 name, new = mutate(text, f"{path}:{number}:{text}")
                 if name is None:
