@@ -56,17 +56,26 @@ module cpd_inner_engine
   // ---------------------------------------------------------------------------
   // Mode
   // ---------------------------------------------------------------------------
+  // A local copy keeps the mode off a block-wide net
+  m_code_e mode_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_clear) begin
+      mode_r <= i_m_code;
+    end
+  end
+
   logic [         2:0] sym_bits_m;
   logic [  STEP_W-1:0] steps_m;
   logic [WINDOW_W-1:0] last_win_m;
 
-  assign sym_bits_m = 3'(sym_bits(i_m_code));
-  assign steps_m    = STEP_W'(seg_steps(i_m_code, ODD_ENGINE));
-  assign last_win_m = WINDOW_W'(win_count(i_m_code) - 1);
+  assign sym_bits_m = 3'(sym_bits(mode_r));
+  assign steps_m    = STEP_W'(seg_steps(mode_r, ODD_ENGINE));
+  assign last_win_m = WINDOW_W'(win_count(mode_r) - 1);
 
   function automatic logic [CB_ADDR_W-1:0] word_of(input logic [STEP_W-1:0] step,
                                                    input logic [CHUNK_W-1:1] pair);
-    case (i_m_code)
+    case (mode_r)
       M_16:    return CB_ADDR_W'(step >> 1);
       M_32:    return CB_ADDR_W'(step);
       M_64:    return CB_ADDR_W'({step, pair[1]});
@@ -75,7 +84,7 @@ module cpd_inner_engine
   endfunction
 
   function automatic logic half_of(input logic step_lsb, input logic chunk_lsb);
-    return (i_m_code == M_16) ? step_lsb : chunk_lsb;
+    return (mode_r == M_16) ? step_lsb : chunk_lsb;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -299,7 +308,7 @@ module cpd_inner_engine
       .i_clk   (i_clk),
       .i_rst_n (!flush),
       .i_check (fwd_tok[FWD_IN].valid && fwd_tok[FWD_IN].last),
-      .i_m_code(i_m_code),
+      .i_m_code(mode_r),
       .i_chunk (fwd_tok[FWD_IN].chunk),
       .i_first (fwd_tok[FWD_IN].first),
       .i_met   (fwd_met_r),
@@ -368,7 +377,7 @@ module cpd_inner_engine
       .i_clk   (i_clk),
       .i_rst_n (!flush),
       .i_check (bwd_tok[BWD_IN].valid && bwd_tok[BWD_IN].last),
-      .i_m_code(i_m_code),
+      .i_m_code(mode_r),
       .i_chunk (bwd_tok[BWD_IN].chunk),
       .i_first (bwd_tok[BWD_IN].first),
       .i_met   (bwd_met_r),
@@ -453,7 +462,7 @@ module cpd_inner_engine
   cpd_inner_ext u_ext (
       .i_clk    (i_clk),
       .i_rst_n  (!flush),
-      .i_m_code (i_m_code),
+      .i_m_code (mode_r),
       .i_tok    (bwd_tok[EXT_IN]),
       .i_x      (x_r[X_DELAY-1]),
       .i_e      (e_r[X_DELAY-1]),

@@ -175,8 +175,8 @@ module cpd_inner_tb
     m_value = 16 << int'(m_code);
   endtask
 
-  // Owner of an LLR address: the straddling bits of an even engine at M=16
-  // open the next bank
+  // Engine that writes an LLR address. The straddling bits of an even engine
+  // at M=16 open the next bank.
   function automatic int engine_of(input int address);
     int bank;
     bank = address / SEG_BITS;
