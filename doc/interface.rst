@@ -196,6 +196,8 @@ Offset   Name         Access Reset        Description
 0x030    LOOP_GAIN    RW     0x00000808   Tracking loop shifts
 0x034    LOCK_THR     RW     0x00000200   Lock threshold
 0x038    LOS          RW     0x00000218   Loss-of-signal settings
+0x040    ACQ_DETECT   RW     0x00100020   Preamble detection settings
+0x044    ACQ_SYNC     RW     0x01900E7C   Sync marker settings
 0x080    STATUS       RO     see below    Burst state, lock, half-buffers
 0x084    TIMEBASE     RO     0x00000000   Time base
 0x088    BURST_NUM    RO     0x00000000   Number of the current or last burst
@@ -203,7 +205,7 @@ Offset   Name         Access Reset        Description
 0x100    CNT_*        RO     0x00000000   Counters, 0x100 to 0x144
 ======== ============ ====== ============ ======================================
 
-The blocks at 0x03C and 0x040 to 0x07C are reserved for further tracking
+The blocks at 0x03C and 0x048 to 0x07C are reserved for further tracking
 and acquisition settings. Every other unlisted address up to 0xFFF is
 unmapped.
 
@@ -327,6 +329,29 @@ LOS        11:8   LEVEL       2      A symbol is dark when its pulse count is
 
 Unlisted bits of these registers read zero and ignore writes.
 
+Acquisition
+^^^^^^^^^^^
+
+The acquisition settings are given in the following table. Their meaning
+is defined in the Peak search, Preset, Sync and Settings sections of the
+Acquisition chapter, whose defaults they take at reset. cpd_acq samples
+them at the end of every peak search, and ACQ_SYNC.WINDOW at the preset.
+The registers exist in both builds and have no effect when EN_ACQ is 0.
+
+========== ====== =========== ====== ==========================================
+Register   Bits   Field       Reset  Description
+========== ====== =========== ====== ==========================================
+ACQ_DETECT 11:0   MIN         32     Least signal for a detection
+ACQ_DETECT 23:16  BG_MUL      16     Signal against background, in sixteenths
+ACQ_SYNC   7:0    FLOOR       124    Sync floor against the second epoch's
+                                     signal, in 1/1024
+ACQ_SYNC   15:8   BG_MUL      14     Sync threshold against the background,
+                                     in 1/1024
+ACQ_SYNC   25:16  WINDOW      400    Sync symbols searched after a preset
+========== ====== =========== ====== ==========================================
+
+Unlisted bits of these registers read zero and ignore writes.
+
 Status
 ^^^^^^
 
@@ -354,6 +379,8 @@ Value State       Meaning
 2     HEADER      Receiving the header
 3     PAD         Header accepted, waiting for the first payload symbol
 4     PAYLOAD     Receiving the codewords of the burst
+5     SYNC        Preamble found and the NCO preset, searching for the sync
+                  marker
 ===== =========== ============================================================
 
 A half-buffer state is 0 free, 1 filling, 2 full or 3 decoding.
@@ -380,7 +407,7 @@ Offset  Name                    Increment
 0x104   CNT_WIN_ERRORS          Events dropped for a wrong window number
 0x108   CNT_BURSTS              Burst starts followed (header field reached)
 0x10C   CNT_SYNCS               Sync markers found by acquisition
-0x110   CNT_SYNC_MISSES         Sync not found within its search window
+0x110   CNT_SYNC_MISSES         Sync not found within ACQ_SYNC.WINDOW symbols
 0x114   CNT_HDR_CORRECTED       Headers accepted after a corrected error
 0x118   CNT_HDR_FAILED          Headers in error (header error records)
 0x11C   CNT_CW_ACCEPTED         Codewords accepted
@@ -410,13 +437,29 @@ The burst state machine follows the Burst sequencing section of the Control,
 Records and Errors chapter. The rules below fix what it does where the
 chapter leaves a choice.
 
+With acquisition the state machine waits in SEARCH. A preset from cpd_acq
+moves it to SYNC, and the frame pulse that follows the sync marker moves it
+to HEADER, which counts as a burst start. When the marker is not found
+within ACQ_SYNC.WINDOW symbols, the miss is counted, the framing stops and
+the state returns to SEARCH. Loss of signal in SYNC also returns it to
+SEARCH. With forced timing the state machine waits in IDLE, with
+STATUS.ARM_PENDING showing a pending start, and the armed start moves it to
+HEADER.
+
 * A header in error queues a header error record and stops the framing.
   The state returns to idle or search.
+* A preset while ENABLE is clear is not followed. The framing stops and the
+  state stays in SEARCH.
 * A burst start during the header or pad of another burst abandons that
   burst without a record, and the new burst is followed.
-* A burst start or loss of signal during the payload ends the burst early
+* A burst start (the armed start, or a preset from a preamble found during
+  the payload) or loss of signal during the payload ends the burst early
   with a truncated record, unless the burst has already had a dropped
-  record. After a drop, the burst ends without a further record.
+  record. After a drop, the burst ends without a further record. After a
+  preset the state moves to SYNC and the new burst is followed.
+* After loss of signal or the end of a burst, the state returns to SEARCH,
+  or with forced timing to IDLE. A start armed before that is kept and
+  fires at its time.
 * A burst start in the cycle where the last declared codeword completes is
   a new burst, and the old one ends normally.
 

@@ -15,7 +15,8 @@ CTL_PARAMS_max_m_64 := -GMAX_M=64
 CTL_PARAMS_no_acq  := -GEN_ACQ=0
 
 CTL_TESTS := test-ctl-regs test-ctl-regs-m64 test-ctl-regs-noacq test-ctl-records \
-             test-ctl-srst test-ctl-overflow test-ctl-reset test-ctl-header
+             test-ctl-srst test-ctl-overflow test-ctl-reset test-ctl-header test-ctl-live \
+             test-ctl-live-noacq
 
 TESTS += $(CTL_TESTS)
 
@@ -54,6 +55,12 @@ test-ctl-overflow: $(CTL_BUILD)/sim_default/cpd_ctl_tb
 test-ctl-reset: $(CTL_BUILD)/sim_default/cpd_ctl_tb $(CTL_BUILD)/sim_no_acq/cpd_ctl_tb
 	$(call ctl_run,default,reset,1 2 3 4)
 	$(call ctl_run,no_acq,reset,1 2)
+
+test-ctl-live: $(CTL_BUILD)/sim_default/cpd_ctl_tb
+	$(call ctl_run,default,live,1 2 3)
+
+test-ctl-live-noacq: $(CTL_BUILD)/sim_no_acq/cpd_ctl_tb
+	$(call ctl_run,no_acq,live,1 2 3)
 
 test-ctl-header:
 	$(PYTHON) sw/check_regs.py --header sw/cpd_regs.h --datasheet doc/interface.rst

@@ -8,6 +8,7 @@ rtl/common/cpd_ram_sp.sv
 rtl/common/cpd_ram_1r1w.sv
 
 -f rtl/ingest/ingest.f
+-f rtl/acq/acq.f
 -f rtl/track/track.f
 -f rtl/chest/chest.f
 -f rtl/cwbuf/cwbuf.f

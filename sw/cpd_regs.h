@@ -20,6 +20,8 @@
 #define CPD_REG_LOOP_GAIN             0x030u
 #define CPD_REG_LOCK_THR              0x034u
 #define CPD_REG_LOS                   0x038u
+#define CPD_REG_ACQ_DETECT            0x040u
+#define CPD_REG_ACQ_SYNC              0x044u
 #define CPD_REG_STATUS                0x080u
 #define CPD_REG_TIMEBASE              0x084u
 #define CPD_REG_BURST_NUM             0x088u
@@ -60,6 +62,8 @@
 #define CPD_LOOP_GAIN_RESET           0x00000808u
 #define CPD_LOCK_THR_RESET            0x00000200u
 #define CPD_LOS_RESET                 0x00000218u
+#define CPD_ACQ_DETECT_RESET          0x00100020u
+#define CPD_ACQ_SYNC_RESET            0x01900E7Cu
 #define CPD_TIMEBASE_RESET            0x00000000u
 #define CPD_BURST_NUM_RESET           0x00000000u
 #define CPD_CNT_CLEAR_RESET           0x00000000u
@@ -125,6 +129,18 @@
 #define CPD_LOS_LEVEL_SHIFT           8u
 #define CPD_LOS_LEVEL_MASK            0x00000F00u
 
+/* ACQ_DETECT and ACQ_SYNC */
+#define CPD_ACQ_DETECT_MIN_SHIFT      0u
+#define CPD_ACQ_DETECT_MIN_MASK       0x00000FFFu
+#define CPD_ACQ_DETECT_BG_MUL_SHIFT   16u
+#define CPD_ACQ_DETECT_BG_MUL_MASK    0x00FF0000u
+#define CPD_ACQ_SYNC_FLOOR_SHIFT      0u
+#define CPD_ACQ_SYNC_FLOOR_MASK       0x000000FFu
+#define CPD_ACQ_SYNC_BG_MUL_SHIFT     8u
+#define CPD_ACQ_SYNC_BG_MUL_MASK      0x0000FF00u
+#define CPD_ACQ_SYNC_WINDOW_SHIFT     16u
+#define CPD_ACQ_SYNC_WINDOW_MASK      0x03FF0000u
+
 /* STATUS */
 #define CPD_STATUS_STATE_SHIFT        0u
 #define CPD_STATUS_STATE_MASK         0x00000007u
@@ -147,6 +163,7 @@
 #define CPD_STATE_HEADER              2u
 #define CPD_STATE_PAD                 3u
 #define CPD_STATE_PAYLOAD             4u
+#define CPD_STATE_SYNC                5u
 
 /* Half-buffer states, two bits for half-buffer h at CPD_STATUS_HB_SHIFT + 2h */
 #define CPD_HB_FREE                   0u

@@ -16,6 +16,10 @@ module cpd_ctl_burst
     input  field_e                         i_field,
     input  logic                           i_los,
     output logic                           o_burst_stop,
+    // cpd_acq
+    input  logic                           i_acq_preset,
+    input  logic                           i_new_preamble,
+    input  logic                           i_sync_miss,
     // cpd_cwbuf
     input  logic                           i_hdr_done,
     input  logic                           i_hdr_ok,
@@ -47,8 +51,12 @@ module cpd_ctl_burst
   mode_t                          mode_r;
   logic                           dropped_r;
 
+  logic                           in_sync;
   logic                           in_header;
   logic                           in_payload;
+  logic                           acq_start;
+  logic                           new_start;
+  logic                           sync_lost;
   logic                           follow;
   logic                           truncate;
   logic                           abandon;
@@ -61,22 +69,33 @@ module cpd_ctl_burst
   // Decisions of this cycle
   // ---------------------------------------------------------------------------
   assign rest_state   = i_search ? BST_SEARCH : BST_IDLE;
+  assign in_sync      = (state_r == BST_SYNC);
   assign in_header    = (state_r == BST_HEADER);
   assign in_payload   = (state_r == BST_PAD) || (state_r == BST_PAYLOAD);
 
+  // An acquisition preset starts the next burst as the armed start does
+  assign acq_start    = i_search && i_acq_preset;
+  assign new_start    = i_frame_start || acq_start;
+  assign sync_lost    = in_sync && i_sync_miss && !new_start;
+
   // A normal end in the same cycle as a new start or a loss of signal wins,
   // so the finished burst is not reported as truncated.
-  assign ends_early   = in_payload && !i_burst_done && (i_frame_start || i_los);
+  assign ends_early   = in_payload && !i_burst_done && (new_start || i_los);
   assign truncate     = ends_early && !dropped_r && !i_drop;
-  assign abandon      = in_header && (i_frame_start || i_los);
+  assign abandon      = in_header && (new_start || i_los);
   assign follow       = i_frame_start && i_enable;
-  assign header_error = in_header && i_hdr_done && !i_hdr_ok && !i_frame_start && !i_los;
+  assign header_error = in_header && i_hdr_done && !i_hdr_ok && !new_start && !i_los;
   assign drop_record  = in_payload && i_drop && !dropped_r;
 
   always_comb begin
     state_nxt = state_r;
     unique case (state_r)
       BST_IDLE, BST_SEARCH: state_nxt = rest_state;
+      BST_SYNC: begin
+        if (i_sync_miss || i_los || !i_search) begin
+          state_nxt = rest_state;
+        end
+      end
       BST_HEADER: begin
         if (i_los) begin
           state_nxt = rest_state;
@@ -100,6 +119,9 @@ module cpd_ctl_burst
     endcase
 
     // A start outranks everything else, because it is the next burst
+    if (acq_start) begin
+      state_nxt = i_enable ? BST_SYNC : rest_state;
+    end
     if (i_frame_start) begin
       state_nxt = i_enable ? BST_HEADER : rest_state;
     end
@@ -110,10 +132,10 @@ module cpd_ctl_burst
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r       <= BST_IDLE;
-      burst_num_r   <= '0;
-      mode_r        <= '0;
-      dropped_r     <= 1'b0;
+      state_r     <= BST_IDLE;
+      burst_num_r <= '0;
+      mode_r      <= '0;
+      dropped_r   <= 1'b0;
     end else if (i_srst) begin
       state_r   <= rest_state;
       dropped_r <= 1'b0;
@@ -124,7 +146,7 @@ module cpd_ctl_burst
       end else if (drop_record) begin
         dropped_r <= 1'b1;
       end
-      if (in_header && i_hdr_done && !i_frame_start) begin
+      if (in_header && i_hdr_done && !new_start) begin
         mode_r      <= i_hdr_mode;
         burst_num_r <= i_hdr_burst_num;
       end
@@ -161,15 +183,16 @@ module cpd_ctl_burst
       cnt_burst_dropped_r <= 1'b0;
       cnt_cw_dropped_r    <= '0;
     end else begin
-      // Framing stops on a header error, on loss of signal and on a start that
-      // is not followed. A followed start keeps the framing it just began.
-      burst_stop_r <= (i_frame_start && !i_enable) || header_error
-                      || (!i_frame_start && i_los && (in_header || (in_payload && !i_burst_done)));
+      // Framing stops on a header error, a sync miss, loss of signal and a
+      // start that is not followed. A followed start keeps the framing it
+      // just began.
+      burst_stop_r <= (new_start && !i_enable) || header_error || sync_lost
+                      || (!new_start && i_los && (in_header || (in_payload && !i_burst_done)));
       abort_r <= ends_early || abandon;
 
       cnt_burst_r <= follow;
       cnt_hdr_corrected_r <= in_header && i_hdr_done && i_hdr_ok && i_hdr_corrected
-                             && !i_frame_start && !i_los;
+                             && !new_start && !i_los;
       cnt_hdr_failed_r <= header_error;
       cnt_truncated_r <= truncate;
       cnt_burst_dropped_r <= drop_record && (i_drop_cw_num == '0);
@@ -222,7 +245,18 @@ module cpd_ctl_burst
     drop_record |-> (i_drop_cw_num <= mode_r.count_minus1));
   a_state_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r inside {BST_IDLE, BST_SEARCH, BST_HEADER, BST_PAD, BST_PAYLOAD});
+    state_r inside {BST_IDLE, BST_SEARCH, BST_SYNC, BST_HEADER, BST_PAD, BST_PAYLOAD});
+
+  // A preset in a running payload comes from the new-preamble watch
+  a_new_preamble :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+    (acq_start && (state_r == BST_PAYLOAD) && (i_field == FIELD_PAYLOAD)) |-> i_new_preamble);
+
+  a_sync_after_preset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+    ((state_r != BST_SYNC) ##1 (state_r == BST_SYNC)) |-> $past(
+      acq_start
+  ));
   a_no_record_in_srst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_srst |=> !event_valid_r);
 `endif

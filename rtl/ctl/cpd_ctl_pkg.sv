@@ -21,6 +21,8 @@ package cpd_ctl_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_LOOP_GAIN = 12'h030;
   localparam logic [AXIL_ADDR_W-1:0] REG_LOCK_THR = 12'h034;
   localparam logic [AXIL_ADDR_W-1:0] REG_LOS = 12'h038;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ACQ_DETECT = 12'h040;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ACQ_SYNC = 12'h044;
   localparam logic [AXIL_ADDR_W-1:0] REG_STATUS = 12'h080;
   localparam logic [AXIL_ADDR_W-1:0] REG_TIMEBASE = 12'h084;
   localparam logic [AXIL_ADDR_W-1:0] REG_BURST_NUM = 12'h088;
@@ -29,7 +31,7 @@ package cpd_ctl_pkg;
 
   // reserved blocks read zero with OKAY
   localparam logic [AXIL_ADDR_W-1:0] RSV_TRACK = 12'h03C;
-  localparam logic [AXIL_ADDR_W-1:0] RSV_ACQ_FIRST = 12'h040;
+  localparam logic [AXIL_ADDR_W-1:0] RSV_ACQ_FIRST = 12'h048;
   localparam logic [AXIL_ADDR_W-1:0] RSV_ACQ_LAST = 12'h07C;
 
   localparam logic [31:0] ID_VALUE = 32'h4350_4430;
@@ -84,6 +86,22 @@ package cpd_ctl_pkg;
   localparam logic [LOS_LEVEL_W-1:0] LOS_LEVEL_RESET = 4'd2;
 
   // ---------------------------------------------------------------------------
+  // Acquisition settings
+  // ---------------------------------------------------------------------------
+  localparam int ACQ_DET_MIN_W = 12;
+  localparam int ACQ_MUL_W = 8;
+  localparam int ACQ_SYNC_WIN_W = 10;
+  localparam int ACQ_DET_BG_MUL_LSB = 16;
+  localparam int ACQ_SYNC_BG_MUL_LSB = 8;
+  localparam int ACQ_SYNC_WIN_LSB = 16;
+
+  localparam logic [ACQ_DET_MIN_W-1:0] ACQ_DET_MIN_RESET = 12'd32;
+  localparam logic [ACQ_MUL_W-1:0] ACQ_DET_BG_MUL_RESET = 8'd16;
+  localparam logic [ACQ_MUL_W-1:0] ACQ_SYNC_FLOOR_RESET = 8'd124;
+  localparam logic [ACQ_MUL_W-1:0] ACQ_SYNC_BG_MUL_RESET = 8'd14;
+  localparam logic [ACQ_SYNC_WIN_W-1:0] ACQ_SYNC_WIN_RESET = 10'd400;
+
+  // ---------------------------------------------------------------------------
   // Soft reset
   // ---------------------------------------------------------------------------
   localparam int SRST_CYCLES = 16;
@@ -97,7 +115,8 @@ package cpd_ctl_pkg;
     BST_SEARCH  = 3'd1,
     BST_HEADER  = 3'd2,
     BST_PAD     = 3'd3,
-    BST_PAYLOAD = 3'd4
+    BST_PAYLOAD = 3'd4,
+    BST_SYNC    = 3'd5
   } burst_state_e;
 
   // ---------------------------------------------------------------------------

@@ -9,48 +9,53 @@ module cpd_ctl_regs
     parameter int EN_ACQ = 1,
     parameter int MAX_M  = 128
 ) (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
     // Register bus
-    input  logic                             i_wr_en,
-    input  logic         [  AXIL_ADDR_W-1:0] i_wr_addr,
-    input  logic         [  AXIL_DATA_W-1:0] i_wr_data,
-    input  logic         [AXIL_DATA_W/8-1:0] i_wr_strb,
-    output logic                             o_wr_err,
-    input  logic                             i_rd_en,
-    input  logic         [  AXIL_ADDR_W-1:0] i_rd_addr,
-    output logic         [  AXIL_DATA_W-1:0] o_rd_data,
-    output logic                             o_rd_err,
+    input  logic                              i_wr_en,
+    input  logic         [   AXIL_ADDR_W-1:0] i_wr_addr,
+    input  logic         [   AXIL_DATA_W-1:0] i_wr_data,
+    input  logic         [ AXIL_DATA_W/8-1:0] i_wr_strb,
+    output logic                              o_wr_err,
+    input  logic                              i_rd_en,
+    input  logic         [   AXIL_ADDR_W-1:0] i_rd_addr,
+    output logic         [   AXIL_DATA_W-1:0] o_rd_data,
+    output logic                              o_rd_err,
     // Status
-    input  logic                             i_srst,
-    input  burst_state_e                     i_state,
-    input  logic                             i_lock,
-    input  logic                             i_out_busy,
-    input  hb_state_e    [ HALF_BUFFERS-1:0] i_hb_state,
-    input  logic         [QUEUE_LEVEL_W-1:0] i_queue_level,
-    input  logic         [   TIMEBASE_W-1:0] i_timebase,
-    input  logic         [  BURST_NUM_W-1:0] i_burst_num,
-    input  logic                             i_frame_start,
-    input  logic                             i_rec_overflow,
-    input  cnt_value_t                       i_count,
+    input  logic                              i_srst,
+    input  burst_state_e                      i_state,
+    input  logic                              i_lock,
+    input  logic                              i_out_busy,
+    input  hb_state_e    [  HALF_BUFFERS-1:0] i_hb_state,
+    input  logic         [ QUEUE_LEVEL_W-1:0] i_queue_level,
+    input  logic         [    TIMEBASE_W-1:0] i_timebase,
+    input  logic         [   BURST_NUM_W-1:0] i_burst_num,
+    input  logic                              i_frame_start,
+    input  logic                              i_rec_overflow,
+    input  cnt_value_t                        i_count,
     // Control
-    output logic                             o_enable,
-    output logic                             o_srst_start,
-    output logic                             o_ft_en,
-    output logic                             o_fm_en,
-    output mode_t                            o_fm_mode,
-    output logic                             o_es_en,
-    output logic         [       ITER_W-1:0] o_iter_max,
-    output logic         [   TIMEBASE_W-1:0] o_ft_rate,
-    output logic         [   TIMEBASE_W-1:0] o_ft_phase,
-    output logic         [   TIMEBASE_W-1:0] o_ft_start,
-    output logic                             o_ft_arm,
-    output logic         [ LOOP_SHIFT_W-1:0] o_loop_kp,
-    output logic         [ LOOP_SHIFT_W-1:0] o_loop_ki,
-    output logic         [   LOCK_THR_W-1:0] o_lock_thr,
-    output logic         [   LOS_SYMS_W-1:0] o_los_syms,
-    output logic         [  LOS_LEVEL_W-1:0] o_los_level,
-    output logic                             o_cnt_clear
+    output logic                              o_enable,
+    output logic                              o_srst_start,
+    output logic                              o_ft_en,
+    output logic                              o_fm_en,
+    output mode_t                             o_fm_mode,
+    output logic                              o_es_en,
+    output logic         [        ITER_W-1:0] o_iter_max,
+    output logic         [    TIMEBASE_W-1:0] o_ft_rate,
+    output logic         [    TIMEBASE_W-1:0] o_ft_phase,
+    output logic         [    TIMEBASE_W-1:0] o_ft_start,
+    output logic                              o_ft_arm,
+    output logic         [  LOOP_SHIFT_W-1:0] o_loop_kp,
+    output logic         [  LOOP_SHIFT_W-1:0] o_loop_ki,
+    output logic         [    LOCK_THR_W-1:0] o_lock_thr,
+    output logic         [    LOS_SYMS_W-1:0] o_los_syms,
+    output logic         [   LOS_LEVEL_W-1:0] o_los_level,
+    output logic         [ ACQ_DET_MIN_W-1:0] o_det_min,
+    output logic         [     ACQ_MUL_W-1:0] o_det_bg_mul,
+    output logic         [     ACQ_MUL_W-1:0] o_sync_floor,
+    output logic         [     ACQ_MUL_W-1:0] o_sync_bg_mul,
+    output logic         [ACQ_SYNC_WIN_W-1:0] o_sync_window,
+    output logic                              o_cnt_clear
 );
 
   localparam logic FT_ONLY = (EN_ACQ == 0);
@@ -60,27 +65,34 @@ module cpd_ctl_regs
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
-  logic                     enable_r;
-  logic                     ft_en_r;
-  logic                     fm_en_r;
-  logic                     es_en_r;
-  logic  [      ITER_W-1:0] iter_max_r;
-  logic  [       ERR_W-1:0] error_r;
-  logic  [  TIMEBASE_W-1:0] ft_rate_r;
-  logic  [  TIMEBASE_W-1:0] ft_phase_r;
-  logic  [  TIMEBASE_W-1:0] ft_start_r;
-  logic  [  TIMEBASE_W-1:0] armed_rate_r;
-  logic  [  TIMEBASE_W-1:0] armed_phase_r;
-  logic  [  TIMEBASE_W-1:0] armed_start_r;
-  logic                     arm_r;
-  logic                     arm_pending_r;
-  mode_t                    fm_mode_r;
-  logic  [LOOP_SHIFT_W-1:0] loop_kp_r;
-  logic  [LOOP_SHIFT_W-1:0] loop_ki_r;
-  logic  [  LOCK_THR_W-1:0] lock_thr_r;
-  logic  [  LOS_SYMS_W-1:0] los_syms_r;
-  logic  [ LOS_LEVEL_W-1:0] los_level_r;
-  logic  [ AXIL_DATA_W-1:0] los_read;
+  logic                       enable_r;
+  logic                       ft_en_r;
+  logic                       fm_en_r;
+  logic                       es_en_r;
+  logic  [        ITER_W-1:0] iter_max_r;
+  logic  [         ERR_W-1:0] error_r;
+  logic  [    TIMEBASE_W-1:0] ft_rate_r;
+  logic  [    TIMEBASE_W-1:0] ft_phase_r;
+  logic  [    TIMEBASE_W-1:0] ft_start_r;
+  logic  [    TIMEBASE_W-1:0] armed_rate_r;
+  logic  [    TIMEBASE_W-1:0] armed_phase_r;
+  logic  [    TIMEBASE_W-1:0] armed_start_r;
+  logic                       arm_r;
+  logic                       arm_pending_r;
+  mode_t                      fm_mode_r;
+  logic  [  LOOP_SHIFT_W-1:0] loop_kp_r;
+  logic  [  LOOP_SHIFT_W-1:0] loop_ki_r;
+  logic  [    LOCK_THR_W-1:0] lock_thr_r;
+  logic  [    LOS_SYMS_W-1:0] los_syms_r;
+  logic  [   LOS_LEVEL_W-1:0] los_level_r;
+  logic  [   AXIL_DATA_W-1:0] los_read;
+  logic  [ ACQ_DET_MIN_W-1:0] det_min_r;
+  logic  [     ACQ_MUL_W-1:0] det_bg_mul_r;
+  logic  [     ACQ_MUL_W-1:0] sync_floor_r;
+  logic  [     ACQ_MUL_W-1:0] sync_bg_mul_r;
+  logic  [ACQ_SYNC_WIN_W-1:0] sync_window_r;
+  logic  [   AXIL_DATA_W-1:0] acq_detect_read;
+  logic  [   AXIL_DATA_W-1:0] acq_sync_read;
 
   // ---------------------------------------------------------------------------
   // Write decode
@@ -100,7 +112,8 @@ module cpd_ctl_regs
     word = {addr, 2'b00};
     case (word)
       REG_ID, REG_VERSION, REG_CTRL, REG_ERROR, REG_FT_RATE, REG_FT_PHASE, REG_FT_START,
-      REG_FT_ARM, REG_FM_MODE, REG_LOOP_GAIN, REG_LOCK_THR, REG_LOS, REG_STATUS,
+      REG_FT_ARM, REG_FM_MODE, REG_LOOP_GAIN, REG_LOCK_THR, REG_LOS, REG_ACQ_DETECT, REG_ACQ_SYNC,
+      REG_STATUS,
       REG_TIMEBASE, REG_BURST_NUM, REG_CNT_CLEAR, RSV_TRACK:
       return 1'b1;
       default: begin
@@ -134,6 +147,8 @@ module cpd_ctl_regs
   logic  [AXIL_DATA_W-1:0] loop_merged;
   logic  [AXIL_DATA_W-1:0] lock_merged;
   logic  [AXIL_DATA_W-1:0] los_merged;
+  logic  [AXIL_DATA_W-1:0] acq_detect_merged;
+  logic  [AXIL_DATA_W-1:0] acq_sync_merged;
   logic  [AXIL_ADDR_W-1:0] cnt_offset;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                    wr_known;
@@ -158,6 +173,10 @@ module cpd_ctl_regs
   assign lock_merged = merge({16'd0, lock_thr_r}, i_wr_data, i_wr_strb);
   assign los_read = {20'd0, los_level_r, los_syms_r};
   assign los_merged = merge(los_read, i_wr_data, i_wr_strb);
+  assign acq_detect_read = {8'd0, det_bg_mul_r, 4'd0, det_min_r};
+  assign acq_sync_read = {6'd0, sync_window_r, sync_bg_mul_r, sync_floor_r};
+  assign acq_detect_merged = merge(acq_detect_read, i_wr_data, i_wr_strb);
+  assign acq_sync_merged = merge(acq_sync_read, i_wr_data, i_wr_strb);
   assign fm_refused   = (M_128_REFUSED && (fm_candidate.m_code == M_128)) || (fm_candidate.rate == RATE_RSV);
 
   assign wr_ctrl = i_wr_en && (i_wr_addr[AXIL_ADDR_W-1:2] == REG_CTRL[AXIL_ADDR_W-1:2]);
@@ -212,6 +231,11 @@ module cpd_ctl_regs
       lock_thr_r    <= LOCK_THR_RESET;
       los_syms_r    <= LOS_SYMS_RESET;
       los_level_r   <= LOS_LEVEL_RESET;
+      det_min_r     <= ACQ_DET_MIN_RESET;
+      det_bg_mul_r  <= ACQ_DET_BG_MUL_RESET;
+      sync_floor_r  <= ACQ_SYNC_FLOOR_RESET;
+      sync_bg_mul_r <= ACQ_SYNC_BG_MUL_RESET;
+      sync_window_r <= ACQ_SYNC_WIN_RESET;
     end else begin
       // Control
       if (wr_ctrl) begin
@@ -269,6 +293,17 @@ module cpd_ctl_regs
         los_syms_r  <= los_merged[LOS_SYMS_W-1:0];
         los_level_r <= los_merged[LOS_LEVEL_LSB+:LOS_LEVEL_W];
       end
+
+      // Acquisition
+      if (i_wr_en && (i_wr_addr[AXIL_ADDR_W-1:2] == REG_ACQ_DETECT[AXIL_ADDR_W-1:2])) begin
+        det_min_r    <= acq_detect_merged[0+:ACQ_DET_MIN_W];
+        det_bg_mul_r <= acq_detect_merged[ACQ_DET_BG_MUL_LSB+:ACQ_MUL_W];
+      end
+      if (i_wr_en && (i_wr_addr[AXIL_ADDR_W-1:2] == REG_ACQ_SYNC[AXIL_ADDR_W-1:2])) begin
+        sync_floor_r  <= acq_sync_merged[0+:ACQ_MUL_W];
+        sync_bg_mul_r <= acq_sync_merged[ACQ_SYNC_BG_MUL_LSB+:ACQ_MUL_W];
+        sync_window_r <= acq_sync_merged[ACQ_SYNC_WIN_LSB+:ACQ_SYNC_WIN_W];
+      end
     end
   end
 
@@ -301,20 +336,22 @@ module cpd_ctl_regs
     o_rd_data = '0;
     o_rd_err  = !address_known(i_rd_addr[AXIL_ADDR_W-1:2]);
     case (rd_word)
-      REG_ID:        o_rd_data = ID_VALUE;
-      REG_VERSION:   o_rd_data = version_read;
-      REG_CTRL:      o_rd_data = ctrl_read;
-      REG_ERROR:     o_rd_data = {{(AXIL_DATA_W - ERR_W) {1'b0}}, error_r};
-      REG_FT_RATE:   o_rd_data = ft_rate_r;
-      REG_FT_PHASE:  o_rd_data = ft_phase_r;
-      REG_FT_START:  o_rd_data = ft_start_r;
-      REG_FM_MODE:   o_rd_data = fm_read;
-      REG_LOOP_GAIN: o_rd_data = loop_read;
-      REG_LOCK_THR:  o_rd_data = {16'd0, lock_thr_r};
-      REG_LOS:       o_rd_data = los_read;
-      REG_STATUS:    o_rd_data = status_read;
-      REG_TIMEBASE:  o_rd_data = i_timebase;
-      REG_BURST_NUM: o_rd_data = {16'd0, i_burst_num};
+      REG_ID:         o_rd_data = ID_VALUE;
+      REG_VERSION:    o_rd_data = version_read;
+      REG_CTRL:       o_rd_data = ctrl_read;
+      REG_ERROR:      o_rd_data = {{(AXIL_DATA_W - ERR_W) {1'b0}}, error_r};
+      REG_FT_RATE:    o_rd_data = ft_rate_r;
+      REG_FT_PHASE:   o_rd_data = ft_phase_r;
+      REG_FT_START:   o_rd_data = ft_start_r;
+      REG_FM_MODE:    o_rd_data = fm_read;
+      REG_LOOP_GAIN:  o_rd_data = loop_read;
+      REG_LOCK_THR:   o_rd_data = {16'd0, lock_thr_r};
+      REG_LOS:        o_rd_data = los_read;
+      REG_ACQ_DETECT: o_rd_data = acq_detect_read;
+      REG_ACQ_SYNC:   o_rd_data = acq_sync_read;
+      REG_STATUS:     o_rd_data = status_read;
+      REG_TIMEBASE:   o_rd_data = i_timebase;
+      REG_BURST_NUM:  o_rd_data = {16'd0, i_burst_num};
       default: begin
         if ((rd_word >= REG_CNT_BASE) && (rd_word < REG_CNT_BASE + AXIL_ADDR_W'(4 * COUNTERS))) begin
           o_rd_data = i_count[cnt_offset[AXIL_ADDR_W-1:2]];
@@ -341,6 +378,11 @@ module cpd_ctl_regs
   assign o_lock_thr = lock_thr_r;
   assign o_los_syms = los_syms_r;
   assign o_los_level = los_level_r;
+  assign o_det_min = det_min_r;
+  assign o_det_bg_mul = det_bg_mul_r;
+  assign o_sync_floor = sync_floor_r;
+  assign o_sync_bg_mul = sync_bg_mul_r;
+  assign o_sync_window = sync_window_r;
 
   logic unused_bus;
   assign unused_bus = ^{i_rd_en, i_wr_addr[1:0], i_rd_addr[1:0]};

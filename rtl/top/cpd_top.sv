@@ -6,6 +6,7 @@ module cpd_top
   import cpd_pkg::*;
   import cpd_ingest_pkg::*;
   import cpd_ctl_pkg::*;
+  import cpd_acq_pkg::*;
 #(
     parameter int EN_ACQ = 1,
     parameter int MAX_M  = 128
@@ -47,69 +48,67 @@ module cpd_top
   // ---------------------------------------------------------------------------
   // Control
   // ---------------------------------------------------------------------------
-  logic                           srst;
-  logic        [  TIMEBASE_W-1:0] timebase;
-  logic        [             3:0] evt_count;
-  logic        [             3:0] win_err_count;
-  logic                           ft_en;
-  logic        [  TIMEBASE_W-1:0] ft_rate;
-  logic        [  TIMEBASE_W-1:0] ft_phase;
-  logic        [  TIMEBASE_W-1:0] ft_start;
-  logic                           ft_arm;
-  logic        [LOOP_SHIFT_W-1:0] loop_kp;
-  logic        [LOOP_SHIFT_W-1:0] loop_ki;
-  logic        [  LOCK_THR_W-1:0] lock_thr;
-  logic        [  LOS_SYMS_W-1:0] los_syms;
-  logic        [ LOS_LEVEL_W-1:0] los_level;
-  logic                           burst_stop;
-  logic                           frame_start;
-  field_e                         field;
-  logic                           lock;
-  logic                           los;
-  logic                           fm_en;
-  mode_t                          fm_mode;
-  logic                           abort;
-  logic                           hdr_done;
-  logic                           hdr_ok;
-  logic                           hdr_corrected;
-  mode_t                          hdr_mode;
-  logic                           cw_accept;
-  logic        [ BURST_NUM_W-1:0] cw_burst_num;
-  logic        [  CW_COUNT_W-1:0] cw_num;
-  logic                           drop;
-  logic        [  CW_COUNT_W-1:0] drop_cw_num;
-  logic                           burst_done;
-  logic        [  CW_COUNT_W-1:0] cw_index;
-  hb_state_e   [HALF_BUFFERS-1:0] hb_state;
-  logic        [ BURST_NUM_W-1:0] burst_num;
-  logic                           es_en;
-  logic        [      ITER_W-1:0] iter_max;
-  logic                           res_valid;
-  dec_result_t                    res;
-  logic                           res_ready;
-  logic                           dec_busy;
-  logic                           out_rd_en;
-  logic                           out_rd_buf;
-  logic        [   DB_ADDR_W-1:0] out_rd_addr;
-  logic        [ AXIS_DATA_W-1:0] out_rd_data;
-  logic                           dbuf_release;
-  logic                           dbuf_release_idx;
-  logic        [       DBUFS-1:0] dbuf_hold;
+  logic                             srst;
+  logic        [    TIMEBASE_W-1:0] timebase;
+  logic        [               3:0] evt_count;
+  logic        [               3:0] win_err_count;
+  logic                             ft_en;
+  logic        [    TIMEBASE_W-1:0] ft_rate;
+  logic        [    TIMEBASE_W-1:0] ft_phase;
+  logic        [    TIMEBASE_W-1:0] ft_start;
+  logic                             ft_arm;
+  logic        [  LOOP_SHIFT_W-1:0] loop_kp;
+  logic        [  LOOP_SHIFT_W-1:0] loop_ki;
+  logic        [    LOCK_THR_W-1:0] lock_thr;
+  logic        [    LOS_SYMS_W-1:0] los_syms;
+  logic        [   LOS_LEVEL_W-1:0] los_level;
+  logic                             burst_stop;
+  logic                             frame_start;
+  field_e                           field;
+  logic                             lock;
+  logic                             los;
+  logic                             fm_en;
+  mode_t                            fm_mode;
+  logic                             abort;
+  logic                             hdr_done;
+  logic                             hdr_ok;
+  logic                             hdr_corrected;
+  mode_t                            hdr_mode;
+  logic                             cw_accept;
+  logic        [   BURST_NUM_W-1:0] cw_burst_num;
+  logic        [    CW_COUNT_W-1:0] cw_num;
+  logic                             drop;
+  logic        [    CW_COUNT_W-1:0] drop_cw_num;
+  logic                             burst_done;
+  logic        [    CW_COUNT_W-1:0] cw_index;
+  hb_state_e   [  HALF_BUFFERS-1:0] hb_state;
+  logic        [   BURST_NUM_W-1:0] burst_num;
+  logic                             es_en;
+  logic        [        ITER_W-1:0] iter_max;
+  logic                             res_valid;
+  dec_result_t                      res;
+  logic                             res_ready;
+  logic                             dec_busy;
+  logic                             out_rd_en;
+  logic                             out_rd_buf;
+  logic        [     DB_ADDR_W-1:0] out_rd_addr;
+  logic        [   AXIS_DATA_W-1:0] out_rd_data;
+  logic                             dbuf_release;
+  logic                             dbuf_release_idx;
+  logic        [         DBUFS-1:0] dbuf_hold;
 
-  // Acquisition is not built yet, so its results are tied off in both builds
-  logic                           acq_preset;
-  logic        [       NCO_W-1:0] acq_rate;
-  logic        [       NCO_W-1:0] acq_phase;
-  logic                           acq_frame;
-  logic                           sync_found;
-  logic                           sync_miss;
-
-  assign acq_preset = 1'b0;
-  assign acq_rate   = '0;
-  assign acq_phase  = '0;
-  assign acq_frame  = 1'b0;
-  assign sync_found = 1'b0;
-  assign sync_miss  = 1'b0;
+  logic        [ ACQ_DET_MIN_W-1:0] det_min;
+  logic        [     ACQ_MUL_W-1:0] det_bg_mul;
+  logic        [     ACQ_MUL_W-1:0] sync_floor;
+  logic        [     ACQ_MUL_W-1:0] sync_bg_mul;
+  logic        [ACQ_SYNC_WIN_W-1:0] sync_window;
+  logic                             acq_preset;
+  logic        [         NCO_W-1:0] acq_rate;
+  logic        [         NCO_W-1:0] acq_phase;
+  logic                             acq_frame;
+  logic                             new_preamble;
+  logic                             sync_found;
+  logic                             sync_miss;
 
   cpd_ctl #(
       .EN_ACQ(EN_ACQ),
@@ -155,6 +154,13 @@ module cpd_top
       .o_lock_thr        (lock_thr),
       .o_los_syms        (los_syms),
       .o_los_level       (los_level),
+      .o_det_min         (det_min),
+      .o_det_bg_mul      (det_bg_mul),
+      .o_sync_floor      (sync_floor),
+      .o_sync_bg_mul     (sync_bg_mul),
+      .o_sync_window     (sync_window),
+      .i_acq_preset      (acq_preset),
+      .i_new_preamble    (new_preamble),
       .o_burst_stop      (burst_stop),
       .i_frame_start     (frame_start),
       .i_field           (field),
@@ -263,6 +269,61 @@ module cpd_top
       .o_lock       (lock),
       .o_los        (los)
   );
+
+  // ---------------------------------------------------------------------------
+  // Acquisition
+  // ---------------------------------------------------------------------------
+  // Register widths and reset values must agree with the unit's own
+  if ((ACQ_DET_MIN_W != DET_MIN_W) || (ACQ_MUL_W != MUL_W) || (ACQ_SYNC_WIN_W != SYNC_WIN_W)
+      || (int'(ACQ_DET_MIN_RESET) != DET_MIN_DEFAULT) || (int'(ACQ_DET_BG_MUL_RESET) != DET_BG_MUL_DEFAULT)
+      || (int'(ACQ_SYNC_FLOOR_RESET) != SYNC_FLOOR_DEFAULT)
+      || (int'(ACQ_SYNC_BG_MUL_RESET) != SYNC_BG_MUL_DEFAULT)
+      || (int'(ACQ_SYNC_WIN_RESET) != SYNC_WIN_DEFAULT)) begin : g_settings_mismatch
+    $error("acquisition settings differ between cpd_ctl_pkg and cpd_acq_pkg");
+  end
+
+  if (EN_ACQ != 0) begin : g_acq
+    // The search runs whatever ENABLE says, because a preamble found during a
+    // payload must still end that burst.
+    logic search_en;
+
+    assign search_en = !ft_en;
+
+    cpd_acq u_acq (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_srst        (srst),
+        .i_fe_valid    (i_fe_valid),
+        .i_fe_ts       (i_fe_ts),
+        .i_timebase    (timebase),
+        .i_enable      (search_en),
+        .i_det_min     (det_min),
+        .i_det_bg_mul  (det_bg_mul),
+        .i_sync_floor  (sync_floor),
+        .i_sync_bg_mul (sync_bg_mul),
+        .i_sync_window (sync_window),
+        .o_sync_found  (sync_found),
+        .o_sync_miss   (sync_miss),
+        .o_new_preamble(new_preamble),
+        .i_nco         (nco),
+        .o_acq_preset  (acq_preset),
+        .o_acq_rate    (acq_rate),
+        .o_acq_phase   (acq_phase),
+        .o_acq_frame   (acq_frame)
+    );
+  end else begin : g_no_acq
+    // Forced timing is the only mode, so the settings go unused
+    logic unused_settings;
+
+    assign unused_settings = ^{det_min, det_bg_mul, sync_floor, sync_bg_mul, sync_window};
+    assign acq_preset      = 1'b0;
+    assign acq_rate        = '0;
+    assign acq_phase       = '0;
+    assign acq_frame       = 1'b0;
+    assign new_preamble    = 1'b0;
+    assign sync_found      = 1'b0;
+    assign sync_miss       = 1'b0;
+  end
 
   // ---------------------------------------------------------------------------
   // Count buffers and channel estimate

@@ -27,6 +27,8 @@ module cpd_ctl_tb
   localparam logic [11:0] A_LOOP_GAIN = 12'h030;
   localparam logic [11:0] A_LOCK_THR = 12'h034;
   localparam logic [11:0] A_LOS = 12'h038;
+  localparam logic [11:0] A_ACQ_DETECT = 12'h040;
+  localparam logic [11:0] A_ACQ_SYNC = 12'h044;
   localparam logic [11:0] A_STATUS = 12'h080;
   localparam logic [11:0] A_TIMEBASE = 12'h084;
   localparam logic [11:0] A_BURST_NUM = 12'h088;
@@ -38,6 +40,7 @@ module cpd_ctl_tb
   localparam int C_WIN_ERRORS = 1;
   localparam int C_BURSTS = 2;
   localparam int C_SYNCS = 3;
+  localparam int C_SYNC_MISSES = 4;
   localparam int C_HDR_CORRECTED = 5;
   localparam int C_HDR_FAILED = 6;
   localparam int C_CW_ACCEPTED = 7;
@@ -98,6 +101,11 @@ module cpd_ctl_tb
   logic los = 1'b0;
   logic sync_found = 1'b0;
   logic sync_miss = 1'b0;
+  logic acq_preset = 1'b0;
+  logic new_preamble = 1'b0;
+  logic [11:0] det_min;
+  logic [7:0] det_bg_mul, sync_floor, sync_bg_mul;
+  logic [9:0] sync_window;
   mode_t fm_mode;
   logic hdr_done = 1'b0;
   logic hdr_ok = 1'b0;
@@ -169,6 +177,13 @@ module cpd_ctl_tb
       .i_field           (field),
       .i_lock            (lock),
       .i_los             (los),
+      .o_det_min         (det_min),
+      .o_det_bg_mul      (det_bg_mul),
+      .o_sync_floor      (sync_floor),
+      .o_sync_bg_mul     (sync_bg_mul),
+      .o_sync_window     (sync_window),
+      .i_acq_preset      (acq_preset),
+      .i_new_preamble    (new_preamble),
       .i_sync_found      (sync_found),
       .i_sync_miss       (sync_miss),
       .o_fm_en           (fm_en),
@@ -551,6 +566,7 @@ module cpd_ctl_tb
       "srst": test_srst();
       "overflow": test_overflow();
       "reset": test_reset();
+      "live": test_live();
       default: fail({"unknown test ", test});
     endcase
     errors += u_axil.errors + u_dec.errors;

@@ -51,6 +51,8 @@ task automatic build_table();
   reg_table.push_back('{A_LOOP_GAIN, ACC_RW, 32'h808, 32'hF0F});
   reg_table.push_back('{A_LOCK_THR, ACC_RW, 32'h200, 32'hFFFF});
   reg_table.push_back('{A_LOS, ACC_RW, 32'h218, 32'hFFF});
+  reg_table.push_back('{A_ACQ_DETECT, ACC_RW, 32'h0010_0020, 32'h00FF_0FFF});
+  reg_table.push_back('{A_ACQ_SYNC, ACC_RW, 32'h0190_0E7C, 32'h03FF_FFFF});
   reg_table.push_back('{A_STATUS, ACC_RO, status_reset(), '0});
   reg_table.push_back('{A_BURST_NUM, ACC_RO, 32'h0, '0});
   reg_table.push_back('{A_CNT_CLEAR, ACC_WO, 32'h0, '0});
@@ -75,7 +77,7 @@ task automatic test_regs();
   logic [1:0] resp;
   longint clear_cycle;
   logic [31:0] patterns[4] = '{32'hFFFF_FFFF, 32'h0000_0000, 32'hA5A5_5A5A, 32'h5A5A_A5A5};
-  logic [11:0] reserved[4] = '{12'h03C, 12'h040, 12'h05C, 12'h07C};
+  logic [11:0] reserved[4] = '{12'h03C, 12'h048, 12'h05C, 12'h07C};
   logic [11:0] unmapped[8] = '{
       12'h024,
       12'h02C,
@@ -89,6 +91,10 @@ task automatic test_regs();
   int iters[6] = '{0, 1, 5, 8, 9, 15};
 
   check_reset_values();
+  if (det_min !== 12'd32 || det_bg_mul !== 8'd16 || sync_floor !== 8'd124
+      || sync_bg_mul !== 8'd14 || sync_window !== 10'd400) begin
+    fail("acquisition settings differ from their defaults");
+  end
 
   // Access types with walking patterns
   foreach (reg_table[i]) begin
@@ -111,6 +117,16 @@ task automatic test_regs();
     end
     if (r.access == ACC_RW) u_axil.write(r.addr, r.reset);
   end
+
+  // Acquisition settings reach their ports
+  u_axil.write(A_ACQ_DETECT, 32'h00AB_0CDE);
+  u_axil.write(A_ACQ_SYNC, 32'h0123_4567);
+  if (det_min !== 12'hCDE || det_bg_mul !== 8'hAB || sync_floor !== 8'h67
+      || sync_bg_mul !== 8'h45 || sync_window !== 10'h123) begin
+    fail("acquisition settings do not follow their registers");
+  end
+  u_axil.write(A_ACQ_DETECT, 32'h0010_0020);
+  u_axil.write(A_ACQ_SYNC, 32'h0190_0E7C);
 
   // Write-only registers read zero
   u_axil.expect_read(A_FT_ARM, 32'h0);
@@ -520,4 +536,222 @@ task automatic test_reset();
   run_bursts(4, 200);
   wait_drained();
   check_burst_counters();
+endtask
+
+// -----------------------------------------------------------------------------
+// Live burst path
+// -----------------------------------------------------------------------------
+int stop_pulses = 0;
+int abort_pulses = 0;
+
+always @(posedge clk) begin
+  if (rst_n && burst_stop) stop_pulses++;
+  if (rst_n && abort) abort_pulses++;
+end
+
+localparam logic [2:0] ST_IDLE = 3'd0;
+localparam logic [2:0] ST_SEARCH = 3'd1;
+localparam logic [2:0] ST_HEADER = 3'd2;
+localparam logic [2:0] ST_PAD = 3'd3;
+localparam logic [2:0] ST_PAYLOAD = 3'd4;
+localparam logic [2:0] ST_SYNC = 3'd5;
+
+task automatic expect_state(input logic [2:0] state, input string step);
+  logic [31:0] v;
+  tick(2);
+  u_axil.read(A_STATUS, v);
+  if (v[2:0] !== state) fail($sformatf("%s: state %0d, expected %0d", step, v[2:0], state));
+endtask
+
+task automatic pulse_preset(input bit in_payload);
+  acq_preset   = 1'b1;
+  new_preamble = in_payload;
+  tick();
+  acq_preset   = 1'b0;
+  new_preamble = 1'b0;
+  field        = FIELD_SYNC;
+endtask
+
+task automatic pulse_sync(input bit found);
+  if (found) sync_found = 1'b1;
+  else sync_miss = 1'b1;
+  tick();
+  sync_found = 1'b0;
+  sync_miss  = 1'b0;
+endtask
+
+task automatic truncate_by_preamble(input int cw);
+  cw_index = 7'(cw);
+  expected.push_back('{is_cw: 0,
+                     status:
+                     status_word
+                     (
+                         4'd2,
+                         0,
+                         overflow_next,
+                         0,
+                         0,
+                         cur_mode.m_code,
+                         cur_mode.rate,
+                         7'(
+                         cw
+                         ),
+                         16'(
+                         cur_burst
+                         ),
+                         0,
+                         0
+                     ),
+                     burst: 16'(cur_burst), cw: 7'(cw), beats: 0, optional: 0});
+  overflow_next = 1'b0;
+  pulse_preset(1'b1);
+endtask
+
+// Search, a sync miss, a burst cut short by a new preamble, the new burst
+// followed to its end, and loss of signal in the sync field
+task automatic live_acq();
+  mode_t mode;
+  int stops;
+  int aborts;
+  mode = '{m_code: M_64, rate: RATE_1_2, count_minus1: 7'd3};
+  u_axil.write(A_CTRL, ctrl_reset() | 32'h1);
+  expect_state(ST_SEARCH, "enabled");
+
+  // Sync miss
+  stops = stop_pulses;
+  pulse_preset(1'b0);
+  expect_state(ST_SYNC, "preset");
+  pulse_sync(1'b0);
+  field = FIELD_NONE;
+  expect_state(ST_SEARCH, "sync miss");
+  if (stop_pulses != stops + 1) fail("no framing stop after a sync miss");
+  expect_counter(C_SYNC_MISSES, 1);
+  expect_counter(C_SYNCS, 0);
+  expect_counter(C_BURSTS, 0);
+
+  // Burst truncated by a new preamble
+  pulse_preset(1'b0);
+  expect_state(ST_SYNC, "second preset");
+  pulse_sync(1'b1);
+  pulse_frame_start();
+  expect_state(ST_HEADER, "frame start");
+  header(1'b1, mode);
+  expect_state(ST_PAYLOAD, "payload");
+  accept_cw(0);
+  tick(30);
+  accept_cw(1);
+  tick(30);
+  aborts = abort_pulses;
+  stops = stop_pulses;
+  truncate_by_preamble(2);
+  expect_state(ST_SYNC, "new preamble");
+  if (abort_pulses != aborts + 1) fail("no abort for the truncated codeword");
+  if (stop_pulses != stops) fail("framing stopped although the new burst is followed");
+  expect_counter(C_TRUNCATED, 1);
+
+  // The new burst is followed to its end
+  pulse_sync(1'b1);
+  pulse_frame_start();
+  expect_state(ST_HEADER, "new burst");
+  header(1'b1, mode);
+  for (int cw = 0; cw <= int'(mode.count_minus1); cw++) begin
+    tick(25);
+    accept_cw(cw);
+  end
+  end_burst();
+  expect_state(ST_SEARCH, "burst end");
+
+  // Loss of signal in the sync field
+  pulse_preset(1'b0);
+  expect_state(ST_SYNC, "third preset");
+  los = 1'b1;
+  tick();
+  los   = 1'b0;
+  field = FIELD_NONE;
+  expect_state(ST_SEARCH, "loss of signal in sync");
+
+  // A preset with ENABLE clear is not followed
+  u_axil.write(A_CTRL, ctrl_reset());
+  stops = stop_pulses;
+  pulse_preset(1'b0);
+  expect_state(ST_SEARCH, "preset while disabled");
+  if (stop_pulses != stops + 1) fail("framing not stopped for a preset while disabled");
+  field = FIELD_NONE;
+
+  wait_drained();
+  expect_counter(C_SYNCS, 2);
+  expect_counter(C_SYNC_MISSES, 1);
+  expect_counter(C_BURSTS, 2);
+  expect_counter(C_TRUNCATED, 1);
+  expect_counter(C_CW_ACCEPTED, 6);
+  if (delivered_cw != 6 || delivered_events != 1) begin
+    fail($sformatf("%0d codewords and %0d events delivered", delivered_cw, delivered_events));
+  end
+endtask
+
+// Forced timing only: loss of signal returns to idle, a pending start
+// survives it, and a re-armed start is followed
+task automatic live_forced();
+  mode_t mode;
+  logic [31:0] v;
+  mode = '{m_code: M_16, rate: RATE_2_3, count_minus1: 7'd2};
+  enable_block();
+  expect_state(ST_IDLE, "enabled");
+
+  // Armed burst ended by loss of signal
+  u_axil.write(A_FT_ARM, 32'h1);
+  u_axil.expect_read(A_STATUS, 32'h10, 32'h17);
+  pulse_frame_start();
+  u_axil.expect_read(A_STATUS, 32'h02, 32'h17);
+  header(1'b1, mode);
+  accept_cw(0);
+  tick(20);
+  truncate_by_los(1);
+  expect_state(ST_IDLE, "loss of signal");
+  u_axil.expect_read(A_STATUS, 32'h00, 32'h17);
+
+  // Re-armed burst runs to its end
+  u_axil.write(A_FT_ARM, 32'h1);
+  u_axil.expect_read(A_STATUS, 32'h10, 32'h17);
+  pulse_frame_start();
+  header(1'b1, mode);
+  for (int cw = 0; cw <= int'(mode.count_minus1); cw++) begin
+    tick(20);
+    accept_cw(cw);
+  end
+  end_burst();
+  u_axil.expect_read(A_STATUS, 32'h00, 32'h17);
+
+  // A start armed during a payload survives loss of signal
+  u_axil.write(A_FT_ARM, 32'h1);
+  pulse_frame_start();
+  header(1'b1, mode);
+  u_axil.write(A_FT_ARM, 32'h1);
+  accept_cw(0);
+  truncate_by_los(1);
+  u_axil.expect_read(A_STATUS, 32'h10, 32'h17);
+  pulse_frame_start();
+  expect_state(ST_HEADER, "pending start after loss of signal");
+  header(1'b1, mode);
+  for (int cw = 0; cw <= int'(mode.count_minus1); cw++) begin
+    tick(20);
+    accept_cw(cw);
+  end
+  end_burst();
+  expect_state(ST_IDLE, "second burst end");
+
+  wait_drained();
+  expect_counter(C_BURSTS, 4);
+  expect_counter(C_TRUNCATED, 2);
+  expect_counter(C_SYNCS, 0);
+  expect_counter(C_SYNC_MISSES, 0);
+  read_counter(C_CW_ACCEPTED, v);
+  if (v != 32'(accepted)) fail($sformatf("%0d codewords accepted, expected %0d", v, accepted));
+endtask
+
+task automatic test_live();
+  u_sink.ready_percent = 70;
+  if (EN_ACQ != 0) live_acq();
+  else live_forced();
+  $display("live: %0d codewords, %0d events", delivered_cw, delivered_events);
 endtask
