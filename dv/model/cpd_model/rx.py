@@ -89,7 +89,6 @@ class Frame:
     stop_symbol:  int = -1
     payload_from: int = -1
     mode:         object = None
-    lock_cycles:  list = field(default_factory=list)
     loop_trace:   list = field(default_factory=list)
 
 
@@ -139,7 +138,6 @@ class FrameRunner:
         keep = events.accepted()
         self.cycles = events.cycles[keep]
         self.ticks = events.ticks[keep]
-        self.bounds_cache = None
 
     def _window_events(self, first, last):
         begin = np.searchsorted(self.cycles, first, side="left")
@@ -222,7 +220,9 @@ class FrameRunner:
                 integral = clamp(integral - ((error << 8) >> cfg.ki), -I_LIMIT, I_LIMIT)
                 pending[completed.index + LOOP_DELAY] = (proportional, integral)
                 average = average + abs(error) - (average >> 4)
-                frame.loop_trace.append((completed.index, error, proportional, integral, average))
+                locked = average <= cfg.lock_thr
+                frame.loop_trace.append((completed.index, error, proportional, integral, average,
+                                         locked))
                 if int(data_counts[pulse]) < cfg.los_level:
                     dark_run += 1
                 else:
