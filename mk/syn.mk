@@ -37,11 +37,9 @@ syn_expand = $(foreach word,$(filter-out -f,$(shell sed -e 's://.*$$::' $(1))),$
 SYN_FILES = $(abspath $(if $(filter cpd_top,$(DESIGN)),,$(SYN_CORE)) \
             $(foreach list,$(SYN_FLIST),$(call syn_expand,$(list))))
 
-# Large designs keep modules above the flow's minimum size, so that each of the
-# 16 identical engines is mapped once
-SYN_HIER_cpd_top       := 1
-SYN_HIER_cpd_inner     := 1
-SYN_HIER = $(or $(SYN_HIER_$(DESIGN)),0)
+# Modules above the flow's minimum size are kept, so that each of the 16
+# identical engines is mapped once
+SYN_HIER ?= 1
 
 # The soft reset register of the top level, left out of timing like the ports
 SYN_RESET_REGS_cpd_top := *u_srst.active_r*
