@@ -90,7 +90,7 @@ Update
 
 At the end of every window the NCO advances by the step of that window:
 
-   Φ' = Φ + R + I − c
+   Φ' = Φ + R + (I >>> 8) − c
 
 where I is the loop's frequency term and c its phase correction, both held in
 the NCO and loaded from the loop filter below. When Φ' is at least
@@ -222,11 +222,15 @@ Each error updates the loop as follows, in two's complement arithmetic with
 
    c = clamp((e·2^18) >>> KP, −2^18, 2^18)
 
-   I = clamp(I − ((e·2^8) >>> KI), −2^13, 2^13)
+   I = clamp(I − ((e·2^16) >>> KI), −2^22, 2^22)
 
 c is a one-time phase correction in NCO units and is limited to 1/64 slot. I
-is the frequency term added to the step of every window and is limited to
-±61 ppm. Both are zero after a start.
+is the frequency term in 1/256 of an NCO unit, and I >>> 8 is added to the
+step of every window. The 8 extra bits keep a shift KI above 8 from rounding
+every update down, which would bias the phase. I is limited to ±2^14 NCO
+units, about ±122 ppm. That is twice the largest rate error of an
+acquisition preset (62 ppm), so the loop can take up the whole error. Both
+are zero after a start.
 
 The correction and the new frequency term of symbol n take effect at the
 update at the end of the first window whose position Φ lies in symbol n + 4.

@@ -37,8 +37,8 @@ package cpd_ingest_pkg;
   localparam int DARK_LEVEL_W = 4;
   localparam int CORR_W = 21;
   localparam int CORR_LIMIT = 1 << 18;
-  localparam int FREQ_W = 15;
-  localparam int FREQ_LIMIT = 1 << 13;
+  localparam int FREQ_W = 16;
+  localparam int FREQ_LIMIT = 1 << 14;
   localparam int LOCK_AVG_W = 13;
 
   // ---------------------------------------------------------------------------

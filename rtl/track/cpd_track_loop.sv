@@ -35,7 +35,12 @@ module cpd_track_loop
 
   localparam int TREE_N = 16;
   localparam int ERR_SHIFT_W = TSUM_W + 18;
-  localparam int INT_STEP_W = TSUM_W + 8;
+  // The frequency term keeps 8 bits below the step's LSB, so that shifts KI
+  // above 8 do not round every update down and bias the phase.
+  localparam int INT_FRAC_W = 8;
+  localparam int INT_STEP_W = TSUM_W + 8 + INT_FRAC_W;
+  localparam int INTEG_W = FREQ_W + INT_FRAC_W;
+  localparam int INTEG_LIMIT = FREQ_LIMIT << INT_FRAC_W;
   localparam int FIFO_DEPTH = 4;
   localparam int FIFO_PTR_W = $clog2(FIFO_DEPTH) + 1;
   localparam logic [LOCK_AVG_W-1:0] LOCK_AVG_INIT = '1;
@@ -182,8 +187,8 @@ module cpd_track_loop
   logic signed [     CORR_W-1:0] corr;
   logic signed [ INT_STEP_W-1:0] int_step;
   logic signed [ INT_STEP_W+1:0] integ_sum;
-  logic signed [     FREQ_W-1:0] integ_r;
-  logic signed [     FREQ_W-1:0] integ_nxt;
+  logic signed [    INTEG_W-1:0] integ_r;
+  logic signed [    INTEG_W-1:0] integ_nxt;
   logic        [     TSUM_W-1:0] err_abs;
   logic        [ LOCK_AVG_W-1:0] lock_avg_r;
   logic signed [     CORR_W-1:0] corr_r;
@@ -201,14 +206,14 @@ module cpd_track_loop
       corr = CORR_W'(prop_full);
     end
 
-    int_step  = (INT_STEP_W'(signed'(err_r)) <<< 8) >>> i_ki;
+    int_step  = (INT_STEP_W'(signed'(err_r)) <<< (8 + INT_FRAC_W)) >>> i_ki;
     integ_sum = (INT_STEP_W + 2)'(integ_r) - (INT_STEP_W + 2)'(int_step);
-    if (integ_sum > (INT_STEP_W + 2)'(FREQ_LIMIT)) begin
-      integ_nxt = FREQ_W'(FREQ_LIMIT);
-    end else if (integ_sum < -(INT_STEP_W + 2)'(FREQ_LIMIT)) begin
-      integ_nxt = -FREQ_W'(FREQ_LIMIT);
+    if (integ_sum > (INT_STEP_W + 2)'(INTEG_LIMIT)) begin
+      integ_nxt = INTEG_W'(INTEG_LIMIT);
+    end else if (integ_sum < -(INT_STEP_W + 2)'(INTEG_LIMIT)) begin
+      integ_nxt = -INTEG_W'(INTEG_LIMIT);
     end else begin
-      integ_nxt = FREQ_W'(integ_sum);
+      integ_nxt = INTEG_W'(integ_sum);
     end
 
     err_abs = err_r[TSUM_W-1] ? -err_r : err_r;
@@ -247,7 +252,7 @@ module cpd_track_loop
   logic [     NCO_W-1:0] step_after;
   logic [     NCO_W-1:0] step_apply;
 
-  assign step_after = i_rate + NCO_W'(integ_r);
+  assign step_after = i_rate + NCO_W'(integ_r >>> INT_FRAC_W);
   assign step_apply = step_after - NCO_W'(corr_r);
 
   always_ff @(posedge i_clk) begin

@@ -25,7 +25,7 @@ HEADER_SYMS = 128
 PAD_SYMS = 8
 LOOP_DELAY = 4
 CORR_LIMIT = 1 << 18
-FREQ_LIMIT = 1 << 13
+FREQ_LIMIT = 1 << 14
 LOCK_INIT = 8191
 PHASE_MAX = FRAME_L * ONE - 1
 COUNT_MAX = 15
@@ -137,9 +137,11 @@ class Frame:
         e = self.slots.get((s, best_j), (0, 0))[1]
         cfg = self.cfg
         corr = clamp((e << 18) >> cfg["kp"], -CORR_LIMIT, CORR_LIMIT)
-        self.integ = clamp(self.integ - ((e << 8) >> cfg["ki"]), -FREQ_LIMIT, FREQ_LIMIT)
+        self.integ = clamp(self.integ - ((e << 16) >> cfg["ki"]), -FREQ_LIMIT << 8,
+                           FREQ_LIMIT << 8)
         self.lock_avg = self.lock_avg + abs(e) - (self.lock_avg >> 4)
-        self.pending[s + LOOP_DELAY] = (self.rate + self.integ - corr, self.rate + self.integ)
+        step = self.rate + (self.integ >> 8)
+        self.pending[s + LOOP_DELAY] = (step - corr, step)
         dark = best_count < cfg["los_level"]
         self.dark_run = self.dark_run + 1 if dark else 0
         if cfg["los_syms"] and self.dark_run >= cfg["los_syms"] and self.stop_target is None:
