@@ -279,6 +279,38 @@ photons arrive. With the default of 24 symbols this is 480 slots at M=16. A shor
 sustained test, is handled by the next burst's start instead: the armed
 forced start time, or the new preamble found by cpd_acq.
 
+Tracking accuracy
+-----------------
+
+The tracking run (make track-acceptance) drives cpd_ingest, cpd_track and
+cpd_acq with bursts at ns = 2 and nb = 0.05 and a drift of 1 ppm/s. The
+slot-phase error is Φ at the first window of every symbol against the
+sent slot clock, taken modulo one slot, and a symbol whose Φ does not fall
+on the sent symbol grid counts as a slip. The loop starts with the reset
+gains and takes KP = 9 and KI = 13 once o_lock is set, 1,500 symbols after
+the frame start. The error is measured from 2,000 symbols after the frame
+start to the end of the burst. The target is an RMS error of at most 0.03
+slot. The results are given in the following table.
+
+=============== ==== ================= =========== ==========
+Case            M    Timing            Drift       RMS (slot)
+=============== ==== ================= =========== ==========
+Forced          16   +30 ppm, 8 ppm    1 ppm/s     0.020
+Forced          128  −40 ppm, −8 ppm   1 ppm/s     0.072
+Acquisition     16   +45 ppm           1 ppm/s     0.129
+Acquisition     128  −45 ppm           1 ppm/s     0.306, slips
+Stress          16   −20 ppm           10⁴ ppm/s   0.014
+Stress          128  +20 ppm, acq.     2·10³ ppm/s 0.085
+Reset gains     16   +30 ppm, 8 ppm    1 ppm/s     0.033
+Reset gains     128  −40 ppm, −8 ppm   1 ppm/s     0.070
+=============== ==== ================= =========== ==========
+
+The second figure of a forced case is the error of the programmed rate.
+Only the forced case at M=16 meets the target. The frequency term settles
+over thousands of symbols, so the rate error left when the gains narrow
+holds the phase off by up to 0.13 slot, and at M=128 the reset gains leave
+the loop underdamped. make test runs short forced bursts at M=16 and M=128.
+
 Unit signals
 ------------
 

@@ -1,0 +1,32 @@
+# =============================================================================
+# track_accept.mk : tracking accuracy, RTL against the generator's slot clock
+# =============================================================================
+
+TRA_BUILD  := $(BUILD_DIR)/track_accept
+TRA_BIN    := $(TRA_BUILD)/obj/tb_track_accept
+TRA_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+              -CFLAGS -O1 -j 2 --top-module tb_track_accept
+TRA_SRC    := $(shell cat rtl/acq/acq.f rtl/ingest/ingest.f rtl/track/track.f | grep -v '^//') \
+              dv/unit/track_accept/tb_track_accept.sv dv/unit/track_accept/track_accept.f
+
+TESTS += test-track-accept-subset test-track-accept-m128
+
+.PHONY: test-track-accept-subset test-track-accept-m128 track-acceptance
+
+$(TRA_BIN): $(TRA_SRC)
+	@mkdir -p $(TRA_BUILD)/obj
+	$(VERILATOR) $(TRA_VFLAGS) --Mdir $(TRA_BUILD)/obj -f dv/unit/track_accept/track_accept.f \
+	  -o tb_track_accept > $(TRA_BUILD)/build.log 2>&1 || { cat $(TRA_BUILD)/build.log; exit 1; }
+
+# CI runs short bursts at M=16 and M=128. track-acceptance runs the long
+# bursts, forced and through acquisition, the stress cases and the reset gains.
+test-track-accept-subset: $(TRA_BIN)
+	$(PYTHON) dv/unit/track_accept/track_accept.py --sim $(TRA_BIN) \
+	  --out $(TRA_BUILD)/subset --subset
+
+test-track-accept-m128: $(TRA_BIN)
+	$(PYTHON) dv/unit/track_accept/track_accept.py --sim $(TRA_BIN) \
+	  --out $(TRA_BUILD)/subset --cases short128
+
+track-acceptance: $(TRA_BIN)
+	$(PYTHON) dv/unit/track_accept/track_accept.py --sim $(TRA_BIN) --out $(TRA_BUILD)/accept
