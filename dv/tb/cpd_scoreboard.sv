@@ -34,6 +34,7 @@ module cpd_scoreboard
     longint last_slot_cycle;
     int     first_beat;
     int     beats;
+    longint latency_limit;
   } record_s;
 
   beat_s   exp_beats     [$];
@@ -85,6 +86,7 @@ module cpd_scoreboard
     int                        index;
     longint                    cycle;
     int                        beats;
+    longint                    limit;
     logic    [AXIS_DATA_W-1:0] tdata;
     int                        tuser;
     int                        tlast;
@@ -109,11 +111,12 @@ module cpd_scoreboard
         section_cut[epoch] = cut != 0;
         if (epoch > epoch_last) epoch_last = epoch;
       end else if (kind == "R") begin
-        fields                 = $fscanf(fd, "%d %d %d\n", index, cycle, beats);
+        fields                 = $fscanf(fd, "%d %d %d %d\n", index, cycle, beats, limit);
         record.epoch           = epoch;
         record.last_slot_cycle = cycle;
         record.first_beat      = exp_beats.size();
         record.beats           = beats;
+        record.latency_limit   = limit;
         exp_records.push_back(record);
       end else if (kind == "B") begin
         fields = $fscanf(fd, "%d %d %h\n", tuser, tlast, tdata);
@@ -174,6 +177,7 @@ module cpd_scoreboard
   // ---------------------------------------------------------------------------
   beat_s  expected;
   longint latency;
+  longint bound;
 
   always @(posedge i_clk) begin
     if (i_epoch != section_epoch && i_epoch >= 0) enter_epoch(i_epoch);
@@ -215,14 +219,16 @@ module cpd_scoreboard
           latency_sum += latency;
           latency_count++;
           if (latency > latency_max) latency_max = latency;
-          if (latency_limit > 0 && latency > latency_limit) begin
+          bound = exp_records[expected.record].latency_limit > 0 ?
+              exp_records[expected.record].latency_limit : latency_limit;
+          if (bound > 0 && latency > bound) begin
             latency_over++;
             if (latency_over <= REPORT_MAX)
               $display(
                   "SCOREBOARD LATENCY: record %0d took %0d cycles, limit %0d",
                   expected.record,
                   latency,
-                  latency_limit
+                  bound
               );
           end
         end

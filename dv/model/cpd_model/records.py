@@ -31,6 +31,7 @@ class Record:
     nb:              int = 0
     data:            list = field(default_factory=list)
     last_slot_cycle: int = -1
+    latency_limit:   int = 0
 
     def status(self):
         """Status beat as a 64-bit value."""
@@ -93,7 +94,8 @@ def write_expected(path, sections):
             out.write(f"S {epoch} {int(cuttable)}\n")
             for record in records:
                 beats = record.beats()
-                out.write(f"R {index} {record.last_slot_cycle} {len(beats)}\n")
+                out.write(f"R {index} {record.last_slot_cycle} {len(beats)}"
+                          f" {record.latency_limit}\n")
                 for tuser, tlast, tdata in beats:
                     out.write(f"B {tuser} {tlast} {tdata:016x}\n")
                 index += 1

@@ -58,6 +58,8 @@ def counter(name):
 BUILDS = {"default": (1, 128), "max_m_64": (1, 64), "no_acq": (0, 128)}
 
 HEADER_SLOT    = (code.PREAMBLE_SYMS + code.SYNC_SYMS) * code.FRAME_SLOTS
+STEADY_LATENCY = 10500
+MODE_CHANGE_LATENCY = (16000, 14300, 12500)
 ESTIMATE_DELAY = 11
 SRST_CYCLES    = 16
 FRAME_CYCLES   = (rx.HEADER_SYMS + rx.PAD_SYMS) * rx.FRAME_SLOTS // 8 + 3
@@ -525,6 +527,7 @@ class Scenario:
                     controller.burst_nums[cw.burst], cw.number, cw.m_code, cw.rate_code,
                     cw.result, cw.estimate.ns, cw.estimate.nb, cw.truth_last)
                 record.sent = self.sent_user(sent, cw)
+                record.latency_limit = self.latency_limit(specs, cw)
                 expected.append((cw.end, record))
             elif key[0] == "drop":
                 _, burst, number = key
@@ -566,6 +569,22 @@ class Scenario:
             "hdr_failed": sum(1 for r in out if r.rec_type == records.REC_HDR_ERROR),
         }
         return out, truth, stats
+
+    def latency_limit(self, specs, cw):
+        """Latency bound of a codeword, 0 where none is checked.
+
+        The steady-state bound holds at M=16. The first codewords of an M=16
+        burst that follows a higher order with no gap have the transient
+        bounds of the mode-change table.
+        """
+        if not self.case.get("latency_bounds") or cw.m_code != 0:
+            return 0
+        if cw.burst > 0:
+            before = specs[cw.burst - 1]
+            if before.m_code > 0 and specs[cw.burst].gap_slots == 0:
+                if cw.number < len(MODE_CHANGE_LATENCY):
+                    return MODE_CHANGE_LATENCY[cw.number]
+        return STEADY_LATENCY
 
     @staticmethod
     def key_cycle(key, codewords, events):
