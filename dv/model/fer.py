@@ -17,6 +17,7 @@ import time
 import zlib
 
 import numpy as np
+from scipy import optimize
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
@@ -167,22 +168,29 @@ def read_cache(cache):
 
 
 def threshold(rows):
-    """dB at FER 1e-2 from a least-squares line of log10(FER) over dB.
+    """dB at FER 1e-2 from a binomial maximum-likelihood fit.
 
-    Only points with at least one error and an FER below 0.5 enter the fit,
-    each weighted by its error count.
+    log10(FER) is taken as a straight line over dB across the waterfall, and
+    every point below FER 0.5 enters, error-free points included.
     """
-    usable = [(db, errs / frames, errs) for db, frames, errs in rows
-              if errs > 0 and errs / frames < 0.5]
-    if len(usable) < 2:
+    usable = [(db, frames, errs) for db, frames, errs in rows if errs / frames < 0.5]
+    if len(usable) < 2 or not any(errs for _, _, errs in usable):
         return None
     db = np.array([u[0] for u in usable])
-    logf = np.log10([u[1] for u in usable])
-    weight = np.array([u[2] for u in usable], dtype=float)
-    slope, offset = np.polyfit(db, logf, 1, w=np.sqrt(weight))
-    if slope >= 0:
+    frames = np.array([u[1] for u in usable], dtype=float)
+    errs = np.array([u[2] for u in usable], dtype=float)
+
+    def cost(params):
+        fer = np.clip(10.0 ** (params[0] + params[1] * (db - db.mean())), 1e-12, 1 - 1e-12)
+        return -np.sum(errs * np.log(fer) + (frames - errs) * np.log1p(-fer))
+
+    start = np.array([math.log10(max(errs.sum() / frames.sum(), 1e-4)), -5.0])
+    fit = optimize.minimize(cost, start, method="Nelder-Mead",
+                            options={"xatol": 1e-6, "fatol": 1e-9, "maxiter": 4000})
+    offset, slope = fit.x
+    if not fit.success or slope >= 0:
         return None
-    return (math.log10(TARGET) - offset) / slope
+    return db.mean() + (math.log10(TARGET) - offset) / slope
 
 
 # ------------------------------------------------------------------------------
@@ -277,7 +285,8 @@ def main():
                 lines.append(f"{config[0]:<15} {model:<9} {db:6.2f}  {frames:6d}  {errs:6d}  "
                              f"{errs / frames:8.4f}")
             result[(config[0], model)] = threshold(rows)
-    lines += ["", f"{'Mode':<15} {'Float dB':>9} {'Bit-true dB':>12} {'Gap dB':>7}  Verdict"]
+    lines += ["", f"{'Mode':<15} {'Float dB':>9} {'Bit-true dB':>12} {'Gap dB':>7}  "
+              f"{'90% interval':>14}  Verdict"]
     failed = False
     for config in configs:
         ref = result[(config[0], "float")]
@@ -287,9 +296,13 @@ def main():
             failed = True
             continue
         gap = dut - ref
+        low, high = gap_interval(fine_totals, config)
         verdict = "pass" if gap <= GAP_LIMIT else "fail"
         failed |= verdict == "fail"
-        lines.append(f"{config[0]:<15} {ref:9.3f} {dut:12.3f} {gap:7.3f}  {verdict}")
+        lines.append(f"{config[0]:<15} {ref:9.3f} {dut:12.3f} {gap:7.3f}  "
+                     f"{low:6.3f} {high:6.3f}  {verdict}")
+    lines.append("Thresholds come from a binomial maximum-likelihood fit of log10(FER) over dB.")
+    lines.append("The interval comes from 200 binomial resamples of every point.")
     lines.append(f"run time {time.time() - started:.0f} s on {args.procs} processes")
 
     table = "\n".join(lines) + "\n"
@@ -297,6 +310,27 @@ def main():
         handle.write(table)
     print(table)
     return 1 if failed else 0
+
+
+def gap_interval(totals, config, resamples=200):
+    """5th and 95th percentiles of the gap under binomial resampling."""
+    rng = np.random.default_rng(1)
+    series = {}
+    for model in MODELS:
+        series[model] = sorted((key[3], *value) for key, value in totals.items()
+                               if key[0] == model and key[1:3] == config[1:3])
+    gaps = []
+    for _ in range(resamples):
+        values = []
+        for model in MODELS:
+            rows = [(db, frames, int(rng.binomial(frames, errs / frames)))
+                    for db, frames, errs in series[model]]
+            values.append(threshold(rows))
+        if None not in values:
+            gaps.append(values[1] - values[0])
+    if len(gaps) < resamples // 2:
+        return float("nan"), float("nan")
+    return float(np.percentile(gaps, 5)), float(np.percentile(gaps, 95))
 
 
 def fmt(value):
