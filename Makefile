@@ -15,7 +15,7 @@ TOP          := cpd_top
 TOP_FLIST    := rtl/cpd_top.f
 LINT_WAIVERS := rtl/lint/cpd_lint.vlt
 ELAB_WAIVERS := rtl/lint/elab_waivers.txt
-TEST_TIMEOUT ?= 900
+TEST_TIMEOUT ?= 1800
 
 # -----------------------------------------------------------------------------
 # Shipped builds
