@@ -13,6 +13,7 @@ from . import code
 # -----------------------------------------------------------------------------
 ONE_SLOT       = 1 << 24
 TICK_STEP      = 1 << 20
+TICK_CENTRE    = 1 << 19
 NOMINAL_RATE   = 0x0800_0000
 PHASE_MAX      = 0x13FF_FFFF
 TICKS_PER_WIN  = 128
@@ -23,8 +24,9 @@ FRAME_SLOTS    = 20
 HEADER_SYMS    = code.HEADER_BITS * code.HEADER_REPEAT
 PAD_SYMS       = code.PAD_SYMS
 LOOP_DELAY     = 4
-C_LIMIT        = 1 << 19
-I_LIMIT        = 1 << 13
+C_LIMIT        = 1 << 18
+I_LIMIT        = 1 << 22
+I_FRACTION     = 8
 AVG_START      = 8191
 
 FIELD_NONE     = 0
@@ -45,8 +47,8 @@ STOP_DATA_END  = "data_end"
 
 @dataclass
 class LoopSettings:
-    kp:        int = 6
-    ki:        int = 6
+    kp:        int = 8
+    ki:        int = 8
     lock_thr:  int = 0x200
     los_level: int = 2
     los_syms:  int = 24
@@ -170,7 +172,7 @@ class FrameRunner:
             # slot assignment
             while pointer < end and self.cycles[pointer] == cycle:
                 if ignore is None or not ignore(cycle):
-                    position = phi + int(self.ticks[pointer]) * TICK_STEP
+                    position = phi + int(self.ticks[pointer]) * TICK_STEP + TICK_CENTRE
                     slot = position >> 24
                     timing = 2 * ((position & (ONE_SLOT - 1)) >> 19) - 31
                     target = current
@@ -188,7 +190,7 @@ class FrameRunner:
             correction = 0
             if index in pending:
                 correction, integral_nco = pending.pop(index)
-            phi = phi + rate + integral_nco - correction
+            phi = phi + rate + (integral_nco >> I_FRACTION) - correction
             completed = None
             if phi >= length * ONE_SLOT:
                 phi -= length * ONE_SLOT
@@ -217,7 +219,7 @@ class FrameRunner:
                 data_counts = completed.counts[:completed.data]
                 error = int(completed.tsum[pulse]) if data_counts.any() else 0
                 proportional = clamp((error << 18) >> cfg.kp, -C_LIMIT, C_LIMIT)
-                integral = clamp(integral - ((error << 8) >> cfg.ki), -I_LIMIT, I_LIMIT)
+                integral = clamp(integral - ((error << 16) >> cfg.ki), -I_LIMIT, I_LIMIT)
                 pending[completed.index + LOOP_DELAY] = (proportional, integral)
                 average = average + abs(error) - (average >> 4)
                 locked = average <= cfg.lock_thr
