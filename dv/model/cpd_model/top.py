@@ -392,7 +392,7 @@ class Scenario:
                      "wait 200", "hold 0"]
             return cmds
         if op == "hard_reset":
-            return [f"# hard reset in mid-traffic", f"at {action['cycle']}"]
+            return ["# hard reset in mid-traffic", f"at {action['cycle']}"]
         if op == "busy_mark":
             return [f"at {action['cycle']}", f"busy_mark {counter('DEC_BUSY'):03x}"]
         if op == "busy_check":
@@ -413,7 +413,6 @@ class Scenario:
     # -------------------------------------------------------------------------
     def assemble(self, epoch, specs, sent, stream, frames, controller):
         codewords = []
-        decodes = []
         events = []
         for number, frame in enumerate(frames):
             burst_num = controller.burst_nums.get(number)
@@ -462,8 +461,8 @@ class Scenario:
                 controller.event_records[key] = records.Record(
                     rec_type=records.REC_TRUNCATED, m_code=m_code, rate_code=rate_code,
                     cw_num=index, burst_num=burst_num)
-                # a partial codeword that started after its half-buffer was refused
-                # is already dropped; the check below removes that record
+                # A burst that already had a dropped record ends with no
+                # truncated record, so the record order below skips it.
 
         def beats_of(key):
             if key[0] == "cw":
