@@ -20,7 +20,7 @@ TOP_SCENARIOS := m16-forced header-mode ppm-slip-plus ppm-slip-minus lanes-full 
                  mode-change-128-16 mode-change-16-128 mode-change-64-16 mode-change-16-64 \
                  m16-between-m128 buffers-full \
                  truncated-long-gap truncated-short-gap truncated-no-gap \
-                 soft-reset reset-first-cycle acceptance1
+                 soft-reset reset-first-cycle maxm64-modes noacq-forced acceptance1
 
 # Long scenario, run by make test like the others
 TOP_LONG      := acceptance1
