@@ -37,11 +37,12 @@ MUTANT_UNITS :=
 # Help
 # -----------------------------------------------------------------------------
 help:
-	@echo "make lint     Verilator -Wall and slang on cpd_top, every shipped build"
-	@echo "make test     every target in TESTS, ends with 'N passed, N failed'"
-	@echo "make elab     Yosys elaboration check, every shipped build"
-	@echo "make mutants  mutants of the units in MUTANT_UNITS"
-	@echo "make fer      frame error rate, bit-true against floating point (long)"
+	@echo "make lint         Verilator -Wall and slang on cpd_top, every shipped build"
+	@echo "make test         every target in TESTS, ends with 'N passed, N failed'"
+	@echo "make elab         Yosys elaboration check, every shipped build"
+	@echo "make mutants      mutants of the units in MUTANT_UNITS"
+	@echo "make fer          frame error rate, bit-true against floating point (long)"
+	@echo "make top-macros   one top-level scenario on the RAM macro mapping (long)"
 	@echo "Builds: $(BUILDS)"
 	@echo "Tests:  $(TESTS)"
 

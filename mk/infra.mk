@@ -24,3 +24,23 @@ test-ram-macros:
 	$(VERILATOR) $(RAM_VFLAGS) -GMAPPED=1 +define+CPD_RAM_MACROS --Mdir $(RAM_BUILD)/macros \
 	  -f dv/models/cpd_fakeram.f -f dv/unit/ram/cpd_ram_tb.f -o cpd_ram_tb
 	$(RAM_BUILD)/macros/cpd_ram_tb
+
+# -----------------------------------------------------------------------------
+# Top level on the macro mapping (outside CI)
+# -----------------------------------------------------------------------------
+TOP_MACRO_BUILD := $(BUILD_DIR)/infra/topmacro
+TOP_MACRO_CASE  ?= header-mode
+
+.PHONY: top-macros
+
+top-macros:
+	@mkdir -p $(TOP_MACRO_BUILD)/$(TOP_MACRO_CASE)
+	$(TOP_MODEL) --case $(TOP_CASES)/$(TOP_MACRO_CASE).json --out $(TOP_MACRO_BUILD)/$(TOP_MACRO_CASE)
+	@test "$$(cat $(TOP_MACRO_BUILD)/$(TOP_MACRO_CASE)/build.txt)" = default || \
+	  { echo "top-macros: $(TOP_MACRO_CASE) does not run on the default build"; exit 1; }
+	$(VERILATOR) $(TOP_VFLAGS) +define+CPD_RAM_MACROS --Mdir $(TOP_MACRO_BUILD)/sim_default \
+	  -f dv/models/cpd_fakeram.f -f $(TOP_FLIST) $(TOP_TB_FILES) -o cpd_tb_top
+	$(TOP_MACRO_BUILD)/sim_default/cpd_tb_top $$(cat $(TOP_MACRO_BUILD)/$(TOP_MACRO_CASE)/plusargs.txt) \
+	  > $(TOP_MACRO_BUILD)/$(TOP_MACRO_CASE)/sim.log 2>&1; status=$$?; \
+	  grep -E 'MEASURE|MISMATCH|ERROR|TEST' $(TOP_MACRO_BUILD)/$(TOP_MACRO_CASE)/sim.log | head -20; \
+	  test $$status -eq 0 && grep -q '^TEST PASSED' $(TOP_MACRO_BUILD)/$(TOP_MACRO_CASE)/sim.log
