@@ -41,6 +41,10 @@ SYN_FILES = $(abspath $(if $(filter cpd_top,$(DESIGN)),,$(SYN_CORE)) \
 # identical engines is mapped once
 SYN_HIER ?= 1
 
+# Units named here are left as black boxes, for a partial top level that fits
+# the machine. Paths through them are not timed.
+SYN_BLACKBOXES ?=
+
 # The soft reset register of the top level, left out of timing like the ports
 SYN_RESET_REGS_cpd_top := *u_srst.active_r*
 SYN_RESET_REGS = $(or $(SYN_RESET_REGS_$(DESIGN)),none)
@@ -48,13 +52,13 @@ SYN_RESET_REGS = $(or $(SYN_RESET_REGS_$(DESIGN)),none)
 # -----------------------------------------------------------------------------
 # Flow run, timing and summary
 # -----------------------------------------------------------------------------
-SYN_WORK     = $(abspath $(SYN_BUILD)/$(DESIGN))
+SYN_WORK     = $(abspath $(SYN_BUILD)/$(DESIGN)$(if $(SYN_BLACKBOXES),_partial))
 SYN_RESULTS  = $(SYN_WORK)/results/asap7/$(DESIGN)/base
 SYN_REPORTS  = $(SYN_WORK)/reports/asap7/$(DESIGN)/base
 SYN_FLOW     = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
                DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) \
                SYN_DESIGN=$(DESIGN) SYN_ROOT=$(CURDIR) SYN_FILES="$(SYN_FILES)" \
-               SYNTH_HIERARCHICAL=$(SYN_HIER)
+               SYNTH_HIERARCHICAL=$(SYN_HIER) SYNTH_BLACKBOXES="$(SYN_BLACKBOXES)"
 
 .PHONY: synth synth-units synth-table $(addprefix synth-,$(SYN_UNITS))
 
