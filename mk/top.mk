@@ -20,14 +20,15 @@ TOP_SCENARIOS := m16-forced header-mode ppm-slip-plus ppm-slip-minus lanes-full 
                  mode-change-128-16 mode-change-16-128 mode-change-64-16 mode-change-16-64 \
                  m16-between-m128 buffers-full \
                  truncated-long-gap truncated-short-gap truncated-no-gap \
-                 soft-reset reset-first-cycle maxm64-modes noacq-forced acceptance1
+                 soft-reset reset-first-cycle maxm64-modes noacq-forced
 
-# Long scenario, run by make test like the others
+# Long scenarios: acceptance1 runs two 20-codeword bursts, about 440,000
+# cycles and 5 to 10 minutes with its model
 TOP_LONG      := acceptance1
 
-TESTS += $(addprefix test-top-,$(TOP_SCENARIOS))
+TESTS += $(addprefix test-top-,$(TOP_SCENARIOS) $(TOP_LONG))
 
-.PHONY: $(addprefix test-top-,$(TOP_SCENARIOS)) top-sims
+.PHONY: $(addprefix test-top-,$(TOP_SCENARIOS) $(TOP_LONG)) top-sims
 
 # -----------------------------------------------------------------------------
 # Simulators
@@ -64,4 +65,4 @@ test-top-$(1):
 	  test $$$$status -eq 0 && grep -q '^TEST PASSED' $(TOP_BUILD)/$(1)/sim.log
 endef
 
-$(foreach name,$(TOP_SCENARIOS),$(eval $(call top_scenario,$(name))))
+$(foreach name,$(TOP_SCENARIOS) $(TOP_LONG),$(eval $(call top_scenario,$(name))))
