@@ -56,6 +56,19 @@ def run_target(target, timeout, log_dir):
     return target, status, time.monotonic() - start, log_path
 
 
+def run_group(group, timeout, log_dir):
+    return [run_target(t, timeout, log_dir) for t in group]
+
+
+def family(target):
+    # Targets of one fragment share a build folder, so they run in turn. Top
+    # scenarios lock their shared simulator build and may run side by side.
+    parts = target.split("-")
+    if len(parts) < 3 or parts[1] == "top":
+        return target
+    return parts[1]
+
+
 def tail(path, lines=15):
     with open(path, encoding="utf-8", errors="replace") as handle:
         return handle.readlines()[-lines:]
@@ -87,10 +100,14 @@ def main():
     expected = []
     unexpected_pass = []
 
+    groups = {}
+    for target in targets:
+        groups.setdefault(family(target), []).append(target)
+
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_target, t, args.timeout, args.log_dir) for t in targets]
-        for future in as_completed(futures):
-            target, status, seconds, log_path = future.result()
+        futures = [pool.submit(run_group, g, args.timeout, args.log_dir) for g in groups.values()]
+        results = (r for future in as_completed(futures) for r in future.result())
+        for target, status, seconds, log_path in results:
             ok = status == "pass"
             if target in known:
                 if ok:
