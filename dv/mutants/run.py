@@ -20,7 +20,7 @@ from draw import read_table, write_table  # noqa: E402
 # or a watchdog prints none of these.
 BUILD_ERROR_RE = re.compile(
     r"(%Error: Exiting due to|%Error-[A-Z]+:|\.(cpp|h|c):\d+:\d+: error:|syntax error|"
-    r"I give up|error\(s\) during elaboration|No rule to make target|^ERROR: )",
+    r"I give up|error\(s\) during elaboration|No rule to make target)",
     re.MULTILINE)
 
 

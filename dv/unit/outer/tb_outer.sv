@@ -152,6 +152,8 @@ module tb_outer;
   // ---------------------------------------------------------------------------
   // Phase runner
   // ---------------------------------------------------------------------------
+  localparam int PHASE_WATCHDOG = 4000;
+
   task automatic run_phase(int iter, int rate_code, int buf_idx);
     int cycles;
     int steps;
@@ -176,6 +178,11 @@ module tb_outer;
     while (!done) begin
       @(negedge i_clk);
       cycles++;
+      // Watchdog, well above the longest phase of about 750 cycles
+      if (cycles > PHASE_WATCHDOG) begin
+        $fatal(1, "WATCHDOG: outer phase of iteration %0d not done after %0d cycles", iter,
+               cycles);
+      end
     end
     $display("INFO: iteration %0d rate code %0d outer phase %0d cycles", iter, rate_code, cycles);
 
