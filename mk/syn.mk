@@ -11,21 +11,22 @@ SYN_UNITS   := cpd_ingest cpd_track cpd_chest cpd_cwbuf cpd_outer cpd_dbuf cpd_s
 # -----------------------------------------------------------------------------
 # Sources of each design
 # -----------------------------------------------------------------------------
-SYN_CORE               := rtl/pkg/cpd_pkg.sv rtl/common/cpd_maxstar.sv \
-                          rtl/common/cpd_ram_sp.sv rtl/common/cpd_ram_1r1w.sv
+SYN_CORE                   := rtl/pkg/cpd_pkg.sv rtl/common/cpd_maxstar.sv \
+                              rtl/common/cpd_ram_sp.sv rtl/common/cpd_ram_1r1w.sv
 
-SYN_FLIST_cpd_top      := rtl/cpd_top.f
-SYN_FLIST_cpd_ingest   := rtl/ingest/ingest.f
-SYN_FLIST_cpd_track    := rtl/ingest/ingest.f rtl/track/track.f
-SYN_FLIST_cpd_chest    := rtl/chest/chest.f
-SYN_FLIST_cpd_cwbuf    := rtl/cwbuf/cwbuf.f
-SYN_FLIST_cpd_inner    := rtl/inner/inner.f
-SYN_FLIST_cpd_outer    := rtl/outer/outer.f
-SYN_FLIST_cpd_dbuf     := rtl/dec/dec.f
-SYN_FLIST_cpd_seq      := rtl/dec/dec.f
-SYN_FLIST_cpd_llrmem   := rtl/dec/dec.f
-SYN_FLIST_cpd_ctl      := rtl/ctl/ctl.f
-SYN_FLIST_cpd_acq      := rtl/ingest/ingest.f rtl/acq/acq.f
+SYN_FLIST_cpd_top          := rtl/cpd_top.f
+SYN_FLIST_cpd_ingest       := rtl/ingest/ingest.f
+SYN_FLIST_cpd_track        := rtl/ingest/ingest.f rtl/track/track.f
+SYN_FLIST_cpd_chest        := rtl/chest/chest.f
+SYN_FLIST_cpd_cwbuf        := rtl/cwbuf/cwbuf.f
+SYN_FLIST_cpd_inner        := rtl/inner/inner.f
+SYN_FLIST_cpd_inner_engine := rtl/inner/inner.f
+SYN_FLIST_cpd_outer        := rtl/outer/outer.f
+SYN_FLIST_cpd_dbuf         := rtl/dec/dec.f
+SYN_FLIST_cpd_seq          := rtl/dec/dec.f
+SYN_FLIST_cpd_llrmem       := rtl/dec/dec.f
+SYN_FLIST_cpd_ctl          := rtl/ctl/ctl.f
+SYN_FLIST_cpd_acq          := rtl/ingest/ingest.f rtl/acq/acq.f
 
 SYN_FLIST ?= $(SYN_FLIST_$(DESIGN))
 
