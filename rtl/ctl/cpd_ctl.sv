@@ -350,7 +350,7 @@ module cpd_ctl
 
   always_comb begin
     cnt_inc                     = '0;
-    cnt_inc[CNT_EVENTS]         = CNT_INC_W'(i_evt_count);
+    cnt_inc[CNT_EVENTS]         = CNT_INC_W'(i_evt_count) + CNT_INC_W'(i_win_err_count);
     cnt_inc[CNT_WIN_ERRORS]     = CNT_INC_W'(i_win_err_count);
     cnt_inc[CNT_BURSTS]         = CNT_INC_W'(cnt_burst);
     cnt_inc[CNT_SYNCS]          = CNT_INC_W'(i_sync_found);
