@@ -210,9 +210,15 @@ Error
 ^^^^^
 
 For every symbol of fields Sync, Header and Payload, the pulse slot is the
-data slot with the highest saturated count, the lowest slot on a tie. The error e of
-the symbol is the timing sum of the pulse slot, and is zero for a symbol with
-no event in its data slots. Pad symbols update nothing.
+data slot with the highest saturated count, the lowest slot on a tie. The
+error e of the symbol is the timing sum of the pulse slot. It is zero when
+another data slot has the same count, which includes a symbol with no event
+in its data slots. Pad symbols update nothing.
+
+A tie carries no information on which slot holds the pulse. Taking the
+lower slot's timing sum biases the error of a pulse split across two
+slots, and at ns = 2 that bias can balance the restoring error about a
+third of a slot off, where the loop rests for hundreds of symbols.
 
 Loop filter
 ^^^^^^^^^^^
@@ -220,22 +226,65 @@ Loop filter
 Each error updates the loop as follows, in two's complement arithmetic with
 >>> the arithmetic right shift.
 
-   c = clamp((e·2^18) >>> KP, −2^18, 2^18)
+   c = clamp((e·2^18) >>> kp, −2^20, 2^20)
 
-   I = clamp(I − ((e·2^16) >>> KI), −2^22, 2^22)
+   I = clamp(I − ((e·2^16) >>> ki), −2^22, 2^22)
 
-c is a one-time phase correction in NCO units and is limited to 1/64 slot. I
-is the frequency term in 1/256 of an NCO unit, and I >>> 8 is added to the
-step of every window. The 8 extra bits keep a shift KI above 8 from rounding
+c is a one-time phase correction in NCO units and is limited to 1/16 slot.
+I is the frequency term in 1/256 of an NCO unit, and I >>> 8 is added to
+the step of every window. The 8 extra bits keep a large shift from rounding
 every update down, which would bias the phase. I is limited to ±2^14 NCO
-units, about ±122 ppm. That is twice the largest rate error of an
-acquisition preset (62 ppm), so the loop can take up the whole error. Both
-are zero after a start.
+units, about ±122 ppm, twice the largest rate error of an acquisition
+preset. Both are zero after a start.
 
 The correction and the new frequency term of symbol n take effect at the
 update at the end of the first window whose position Φ lies in symbol n + 4.
 That update subtracts c, and it and every later update add the new I. The
 delay of 4 symbols covers the pipeline at the shortest symbol.
+
+Gain schedule
+^^^^^^^^^^^^^
+
+The shifts kp and ki of each update follow a schedule that starts wide and
+narrows as the loop gathers symbols, close to the gains of a least-squares
+fit of phase and rate (a phase gain of about 4/n and a rate gain of about
+6/n² after n symbols). The schedule ends at the programmed shifts KP and KI.
+
+A count n of locked symbols is kept. It is set to 0 at a start, and after
+each update it is incremented (saturating at 65,535) when the error average
+A below is at most i_lock_thr. The schedule has a stage, which is Forced
+after a forced start and Preset after an acquisition preset. The first
+Payload symbol of a mode with M above 16 sets n to 0 and the stage to
+Payload before its own update, because the rate error then moves the phase
+M/16 times as far per symbol.
+
+For a symbol with length shift s (s = log2(M/16) for a Payload symbol, 0
+otherwise), with g the index of the highest set bit of n (0 for n ≤ 1) and
+the stage constants below,
+
+   k = g − offset
+
+   kp = min(KP, max(kp_wide, k))
+
+   ki = min(KI + s, max(ki_wide, 2·k − 7 + s))
+
+where n is the count after the previous update. The stage constants are
+listed in the following table.
+
+========= ====== ======= =======
+Stage     offset kp_wide ki_wide
+========= ====== ======= =======
+Forced    2      5       8
+Preset    2      6       5
+Payload   2      5       6
+========= ====== ======= =======
+
+The frequency term acts on every window, so a long symbol takes a larger
+rate step from the same error. The term s in ki makes up for this, and with
+ki = 2·kp − 7 + s the damping factor is 0.8 to 0.9 at every M. The wide
+shifts of the Preset stage allow for a preset rate error of up to 62 ppm,
+those of the Forced stage for a programmed rate within about 10 ppm. With
+the defaults the loop reaches KP = 9 after 2,048 locked symbols.
 
 Gains and thresholds
 ^^^^^^^^^^^^^^^^^^^^
@@ -245,8 +294,8 @@ The loop settings are listed with their defaults below.
 ============= ===== ======== ================================================
 Port          Width Default  Meaning
 ============= ===== ======== ================================================
-i_loop_kp     4     8        Proportional shift KP
-i_loop_ki     4     8        Integral shift KI
+i_loop_kp     4     9        Proportional shift KP at the end of the schedule
+i_loop_ki     4     11       Integral shift KI at the end of the schedule
 i_lock_thr    16    0x0200   Lock threshold on the error average A
 i_los_level   4     2        A symbol is dark when its pulse count is below
 i_los_syms    8     24       Dark symbols in a row for loss of signal, 0 off
@@ -286,30 +335,35 @@ The tracking run (make track-acceptance) drives cpd_ingest, cpd_track and
 cpd_acq with bursts at ns = 2 and nb = 0.05 and a drift of 1 ppm/s. The
 slot-phase error is Φ at the first window of every symbol against the
 sent slot clock, taken modulo one slot, and a symbol whose Φ does not fall
-on the sent symbol grid counts as a slip. The loop starts with the reset
-gains and takes KP = 9 and KI = 13 once o_lock is set, 1,500 symbols after
-the frame start. The error is measured from 2,000 symbols after the frame
-start to the end of the burst. The target is an RMS error of at most 0.03
-slot. The results are given in the following table.
+on the sent symbol grid counts as a slip. The loop runs with the default
+shifts and its gain schedule. The host writes the same shifts again once
+o_lock is set, 1,500 symbols after the frame start, except in the cases
+without a gain write. The error is measured from 2,000 symbols after the
+frame start to the end of the burst. The target is an RMS error of at most
+0.03 slot. The results are given in the following table.
 
-=============== ==== ================= =========== ==========
-Case            M    Timing            Drift       RMS (slot)
-=============== ==== ================= =========== ==========
-Forced          16   +30 ppm, 8 ppm    1 ppm/s     0.020
-Forced          128  −40 ppm, −8 ppm   1 ppm/s     0.072
-Acquisition     16   +45 ppm           1 ppm/s     0.129
-Acquisition     128  −45 ppm           1 ppm/s     0.306, slips
-Stress          16   −20 ppm           10⁴ ppm/s   0.014
-Stress          128  +20 ppm, acq.     2·10³ ppm/s 0.085
-Reset gains     16   +30 ppm, 8 ppm    1 ppm/s     0.033
-Reset gains     128  −40 ppm, −8 ppm   1 ppm/s     0.070
-=============== ==== ================= =========== ==========
+================ ==== ================= =========== ==========
+Case             M    Timing            Drift       RMS (slot)
+================ ==== ================= =========== ==========
+Forced           16   +30 ppm, 8 ppm    1 ppm/s     0.018
+Forced           128  −40 ppm, −8 ppm   1 ppm/s     0.014
+Acquisition      16   +45 ppm           1 ppm/s     0.017
+Acquisition      128  −45 ppm           1 ppm/s     0.021
+Stress           16   −20 ppm           10⁴ ppm/s   0.016
+Stress           128  +20 ppm, acq.     2·10³ ppm/s 0.015
+No gain write    16   +30 ppm, 8 ppm    1 ppm/s     0.015
+No gain write    128  −40 ppm, −8 ppm   1 ppm/s     0.015
+================ ==== ================= =========== ==========
 
 The second figure of a forced case is the error of the programmed rate.
-Only the forced case at M=16 meets the target. The frequency term settles
-over thousands of symbols, so the rate error left when the gains narrow
-holds the phase off by up to 0.13 slot, and at M=128 the reset gains leave
-the loop underdamped. make test runs short forced bursts at M=16 and M=128.
+Every case meets the target without a slip. The RMS error of one burst
+varies with the photon draw, because the settled loop wanders slowly. With
+seeds 2 and 3 the forced cases and the M=128 acquisition case gave 0.012 to
+0.029 slot, and the short forced burst at M=16 of make test gave 0.013 and
+0.038 slot. In both seeds the M=16 acquisition burst was cut short by a
+preamble detection of the new-preamble watch in its payload, so its figure
+does not measure the loop. make test runs short forced bursts at M=16 and
+M=128 and a short burst through acquisition at M=16.
 
 Unit signals
 ------------

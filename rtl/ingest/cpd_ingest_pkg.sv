@@ -35,11 +35,41 @@ package cpd_ingest_pkg;
   localparam int LOCK_LEVEL_W = 16;
   localparam int DARK_RUN_W = 8;
   localparam int DARK_LEVEL_W = 4;
-  localparam int CORR_W = 21;
-  localparam int CORR_LIMIT = 1 << 18;
+  localparam int CORR_W = 22;
+  localparam int CORR_LIMIT = 1 << 20;
   localparam int FREQ_W = 16;
   localparam int FREQ_LIMIT = 1 << 14;
   localparam int LOCK_AVG_W = 13;
+  localparam int LEN_SHIFT_W = 2;
+  localparam int KI_SHIFT_W = 5;
+
+  // ---------------------------------------------------------------------------
+  // Gain schedule
+  // ---------------------------------------------------------------------------
+  localparam int GEAR_W = 16;
+  localparam int GEAR_IDX_W = 4;
+  localparam int GEAR_NUM_W = 7;
+  localparam int GEAR_KI_BASE = 7;
+
+  typedef enum logic [1:0] {
+    GEAR_FORCED,
+    GEAR_PRESET,
+    GEAR_PAYLOAD
+  } gear_stage_e;
+
+  typedef struct packed {
+    logic [2:0] offset;
+    logic [3:0] kp_wide;
+    logic [4:0] ki_wide;
+  } gear_limits_t;
+
+  function automatic gear_limits_t gear_limits_of(input gear_stage_e stage);
+    case (stage)
+      GEAR_PRESET:  return '{offset: 3'd2, kp_wide: 4'd6, ki_wide: 5'd5};
+      GEAR_PAYLOAD: return '{offset: 3'd2, kp_wide: 4'd5, ki_wide: 5'd6};
+      default:      return '{offset: 3'd2, kp_wide: 4'd5, ki_wide: 5'd8};
+    endcase
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Beat buffer

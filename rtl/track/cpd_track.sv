@@ -83,44 +83,45 @@ module cpd_track
   // ---------------------------------------------------------------------------
   // NCO state
   // ---------------------------------------------------------------------------
-  nco_win_t                  win_r;
-  logic     [ SYM_TAG_W-1:0] sym_tag_r;
-  logic     [  FCOUNT_W-1:0] fcount_r;
-  logic     [     NCO_W-1:0] rate_r;
-  logic     [     NCO_W-1:0] step_r;
-  logic                      from_acq_r;
-  logic                      frame_pend_r;
-  logic                      mode_ok_r;
-  logic     [SLOT_IDX_W-1:0] payload_data_r;
-  logic     [    DONE_W-1:0] done_r;
-  logic                      frame_start_r;
-  logic                      los_wait_r;
-  logic                      mode_take;
+  nco_win_t                   win_r;
+  logic     [  SYM_TAG_W-1:0] sym_tag_r;
+  logic     [   FCOUNT_W-1:0] fcount_r;
+  logic     [      NCO_W-1:0] rate_r;
+  logic     [      NCO_W-1:0] step_r;
+  logic                       from_acq_r;
+  logic                       frame_pend_r;
+  logic                       mode_ok_r;
+  logic     [ SLOT_IDX_W-1:0] payload_data_r;
+  logic     [LEN_SHIFT_W-1:0] payload_shift_r;
+  logic     [     DONE_W-1:0] done_r;
+  logic                       frame_start_r;
+  logic                       los_wait_r;
+  logic                       mode_take;
 
   // Loop interface
-  logic                      corr_valid;
-  logic     [ SYM_TAG_W-1:0] corr_target;
-  logic     [     NCO_W-1:0] corr_step_apply;
-  logic     [     NCO_W-1:0] corr_step_after;
-  logic                      corr_pop;
-  logic                      stop_req;
-  logic     [ SYM_TAG_W-1:0] stop_target;
-  logic                      loop_lock;
-  logic                      loop_clear;
+  logic                       corr_valid;
+  logic     [  SYM_TAG_W-1:0] corr_target;
+  logic     [      NCO_W-1:0] corr_step_apply;
+  logic     [      NCO_W-1:0] corr_step_after;
+  logic                       corr_pop;
+  logic                       stop_req;
+  logic     [  SYM_TAG_W-1:0] stop_target;
+  logic                       loop_lock;
+  logic                       loop_clear;
 
   // ---------------------------------------------------------------------------
   // Window update
   // ---------------------------------------------------------------------------
-  logic     [     NCO_W-1:0] sum_plain;
-  logic     [     NCO_W-1:0] sum_corr;
-  logic                      wrap_plain;
-  logic                      wrap_corr;
-  logic     [     NCO_W-1:0] pos_sum;
-  logic     [SLOT_IDX_W-1:0] sum_int;
-  logic                      wrap;
-  logic     [     NCO_W-1:0] pos_nxt;
-  logic     [    DONE_W-1:0] done_nxt;
-  logic                      frame_acq;
+  logic     [      NCO_W-1:0] sum_plain;
+  logic     [      NCO_W-1:0] sum_corr;
+  logic                       wrap_plain;
+  logic                       wrap_corr;
+  logic     [      NCO_W-1:0] pos_sum;
+  logic     [ SLOT_IDX_W-1:0] sum_int;
+  logic                       wrap;
+  logic     [      NCO_W-1:0] pos_nxt;
+  logic     [     DONE_W-1:0] done_nxt;
+  logic                       frame_acq;
 
   // Both steps are added in parallel and the correction selects late,
   // because the adder and the wrap compare fill most of the cycle.
@@ -305,7 +306,8 @@ module cpd_track
 
   always_ff @(posedge i_clk) begin
     if (mode_take) begin
-      payload_data_r <= SLOT_IDX_W'(FRAME_M << i_mode.m_code);
+      payload_data_r  <= SLOT_IDX_W'(FRAME_M << i_mode.m_code);
+      payload_shift_r <= LEN_SHIFT_W'(i_mode.m_code);
     end
   end
 
@@ -336,6 +338,8 @@ module cpd_track
       .i_rate           (rate_r),
       .i_kp             (i_loop_kp),
       .i_ki             (i_loop_ki),
+      .i_acq_start      (preset),
+      .i_payload_shift  (payload_shift_r),
       .i_lock_thr       (i_lock_thr),
       .i_los_syms       (i_los_syms),
       .i_los_level      (i_los_level),

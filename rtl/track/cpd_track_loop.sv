@@ -18,6 +18,8 @@ module cpd_track_loop
     input  logic   [       NCO_W-1:0]              i_rate,
     input  logic   [GAIN_SHIFT_W-1:0]              i_kp,
     input  logic   [GAIN_SHIFT_W-1:0]              i_ki,
+    input  logic                                   i_acq_start,
+    input  logic   [ LEN_SHIFT_W-1:0]              i_payload_shift,
     input  logic   [LOCK_LEVEL_W-1:0]              i_lock_thr,
     input  logic   [  DARK_RUN_W-1:0]              i_los_syms,
     input  logic   [DARK_LEVEL_W-1:0]              i_los_level,
@@ -48,11 +50,18 @@ module cpd_track_loop
   typedef struct packed {
     logic [COUNT_W-1:0] count;
     logic [TSUM_W-1:0]  tsum;
+    logic               tie;
   } cand_t;
 
-  // Later candidate wins only on a strictly higher count
+  // Later candidate wins only on a strictly higher count, and an equal count
+  // marks the winner as tied
   function automatic cand_t pick(input cand_t early, input cand_t late);
-    return (late.count > early.count) ? late : early;
+    cand_t best;
+    best = (late.count > early.count) ? late : early;
+    if (late.count == early.count) begin
+      best.tie = 1'b1;
+    end
+    return best;
   endfunction
 
   function automatic cand_t best_of(input cand_t [TREE_N-1:0] leaves);
@@ -91,10 +100,10 @@ module cpd_track_loop
     end
     for (int k = 0; k < WIN_SLOTS; k++) begin
       if (i_slot_valid[k] && !seen) begin
-        pre_leaves[k] = '{count: i_slot_count[k], tsum: i_slot_tsum[k]};
+        pre_leaves[k] = '{count: i_slot_count[k], tsum: i_slot_tsum[k], tie: 1'b0};
       end
       if (i_slot_valid[k] && seen) begin
-        post_leaves[k] = '{count: i_slot_count[k], tsum: i_slot_tsum[k]};
+        post_leaves[k] = '{count: i_slot_count[k], tsum: i_slot_tsum[k], tie: 1'b0};
       end
       if (i_slot_valid[k] && i_slot_last[k] && !seen) begin
         has_last  = 1'b1;
@@ -143,6 +152,9 @@ module cpd_track_loop
   logic                   err_valid_r;
   logic  [    TSUM_W-1:0] err_r;
   logic  [ SYM_TAG_W-1:0] err_tag_r;
+  logic                   sym_payload;
+
+  assign sym_payload = end_field_r == FIELD_PAYLOAD;
 
   assign sym_best = pick(run_best_r, pre_best_r);
   assign sym_loop = has_last_r && loop_field(end_field_r);
@@ -166,7 +178,7 @@ module cpd_track_loop
         end_tag_r <= end_tag_r + 1'b1;
       end
       if (sym_loop) begin
-        err_r      <= sym_best.tsum;
+        err_r      <= sym_best.tie ? '0 : sym_best.tsum;
         err_tag_r  <= end_tag_r;
         dark_run_r <= dark_run_nxt;
         if ((i_los_syms != '0) && (dark_run_nxt >= i_los_syms) && !stop_req_r) begin
@@ -181,6 +193,99 @@ module cpd_track_loop
   assign o_stop_target = stop_target_r;
 
   // ---------------------------------------------------------------------------
+  // Gain schedule
+  // ---------------------------------------------------------------------------
+  function automatic logic [GEAR_IDX_W-1:0] top_bit(input logic [GEAR_W-1:0] value);
+    logic [GEAR_IDX_W-1:0] index;
+    index = '0;
+    for (int i = 1; i < GEAR_W; i++) begin
+      if (value[i]) begin
+        index = GEAR_IDX_W'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  gear_stage_e                     gear_stage_r;
+  logic                            gear_restart;
+  gear_stage_e                     gear_stage;
+  logic         [      GEAR_W-1:0] gear_count_r;
+  logic         [  GEAR_IDX_W-1:0] gear_index;
+  logic         [ LEN_SHIFT_W-1:0] len_shift;
+  gear_limits_t                    gear_limits;
+  logic signed  [  GEAR_NUM_W-1:0] gear_step;
+  logic signed  [  GEAR_NUM_W-1:0] kp_gear;
+  logic signed  [  GEAR_NUM_W-1:0] ki_gear;
+  logic signed  [  GEAR_NUM_W-1:0] ki_track;
+  logic         [GAIN_SHIFT_W-1:0] kp_eff_r;
+  logic         [  KI_SHIFT_W-1:0] ki_eff_r;
+  logic         [      TSUM_W-1:0] err_abs;
+  logic         [  LOCK_AVG_W-1:0] lock_avg_r;
+  logic         [  LOCK_AVG_W-1:0] lock_avg_nxt;
+  logic                            lock_now;
+
+  // The first payload symbol restarts the count when it is longer than a
+  // frame symbol, because the rate error then shows up to 8 times larger.
+  assign gear_restart = sym_loop && sym_payload && (i_payload_shift != '0)
+                        && (gear_stage_r != GEAR_PAYLOAD);
+  assign gear_stage = gear_restart ? GEAR_PAYLOAD : gear_stage_r;
+  assign gear_index = gear_restart ? '0 : top_bit(gear_count_r);
+  assign len_shift = sym_payload ? i_payload_shift : '0;
+  assign gear_limits = gear_limits_of(gear_stage);
+
+  // Every operand is widened and made signed, so the limits compare signed
+  always_comb begin
+    gear_step = signed'(GEAR_NUM_W'(gear_index)) - signed'(GEAR_NUM_W'(gear_limits.offset));
+
+    kp_gear   = signed'(GEAR_NUM_W'(gear_limits.kp_wide));
+    if (gear_step > kp_gear) begin
+      kp_gear = gear_step;
+    end
+    if (kp_gear > signed'(GEAR_NUM_W'(i_kp))) begin
+      kp_gear = signed'(GEAR_NUM_W'(i_kp));
+    end
+
+    ki_gear = 2 * gear_step - GEAR_NUM_W'(GEAR_KI_BASE) + signed'(GEAR_NUM_W'(len_shift));
+    if (ki_gear < signed'(GEAR_NUM_W'(gear_limits.ki_wide))) begin
+      ki_gear = signed'(GEAR_NUM_W'(gear_limits.ki_wide));
+    end
+    ki_track = signed'(GEAR_NUM_W'(i_ki)) + signed'(GEAR_NUM_W'(len_shift));
+    if (ki_gear > ki_track) begin
+      ki_gear = ki_track;
+    end
+  end
+
+  // Lock after this symbol's update, counted in time for the next symbol
+  assign err_abs = err_r[TSUM_W-1] ? -err_r : err_r;
+  assign lock_avg_nxt = lock_avg_r + LOCK_AVG_W'(err_abs) - (lock_avg_r >> 4);
+  assign lock_now = LOCK_LEVEL_W'(lock_avg_nxt) <= i_lock_thr;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gear_stage_r <= GEAR_FORCED;
+      gear_count_r <= '0;
+      kp_eff_r     <= '0;
+      ki_eff_r     <= '0;
+    end else if (i_clear) begin
+      gear_stage_r <= i_acq_start ? GEAR_PRESET : GEAR_FORCED;
+      gear_count_r <= '0;
+      kp_eff_r     <= '0;
+      ki_eff_r     <= '0;
+    end else begin
+      if (sym_loop) begin
+        kp_eff_r <= GAIN_SHIFT_W'(kp_gear);
+        ki_eff_r <= KI_SHIFT_W'(ki_gear);
+      end
+      if (gear_restart) begin
+        gear_stage_r <= GEAR_PAYLOAD;
+        gear_count_r <= '0;
+      end else if (err_valid_r && lock_now && !(&gear_count_r)) begin
+        gear_count_r <= gear_count_r + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Loop filter and lock average
   // ---------------------------------------------------------------------------
   logic signed [ERR_SHIFT_W-1:0] prop_full;
@@ -189,15 +294,13 @@ module cpd_track_loop
   logic signed [ INT_STEP_W+1:0] integ_sum;
   logic signed [    INTEG_W-1:0] integ_r;
   logic signed [    INTEG_W-1:0] integ_nxt;
-  logic        [     TSUM_W-1:0] err_abs;
-  logic        [ LOCK_AVG_W-1:0] lock_avg_r;
   logic signed [     CORR_W-1:0] corr_r;
   logic                          push_r;
   logic        [  SYM_TAG_W-1:0] push_tag_r;
   logic                          lock_r;
 
   always_comb begin
-    prop_full = (ERR_SHIFT_W'(signed'(err_r)) <<< 18) >>> i_kp;
+    prop_full = (ERR_SHIFT_W'(signed'(err_r)) <<< 18) >>> kp_eff_r;
     if (prop_full > ERR_SHIFT_W'(CORR_LIMIT)) begin
       corr = CORR_W'(CORR_LIMIT);
     end else if (prop_full < -ERR_SHIFT_W'(CORR_LIMIT)) begin
@@ -206,7 +309,7 @@ module cpd_track_loop
       corr = CORR_W'(prop_full);
     end
 
-    int_step  = (INT_STEP_W'(signed'(err_r)) <<< (8 + INT_FRAC_W)) >>> i_ki;
+    int_step  = (INT_STEP_W'(signed'(err_r)) <<< (8 + INT_FRAC_W)) >>> ki_eff_r;
     integ_sum = (INT_STEP_W + 2)'(integ_r) - (INT_STEP_W + 2)'(int_step);
     if (integ_sum > (INT_STEP_W + 2)'(INTEG_LIMIT)) begin
       integ_nxt = INTEG_W'(INTEG_LIMIT);
@@ -216,7 +319,6 @@ module cpd_track_loop
       integ_nxt = INTEG_W'(integ_sum);
     end
 
-    err_abs = err_r[TSUM_W-1] ? -err_r : err_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -233,7 +335,7 @@ module cpd_track_loop
         integ_r    <= integ_nxt;
         corr_r     <= corr;
         push_tag_r <= err_tag_r + SYM_TAG_W'(LOOP_DELAY);
-        lock_avg_r <= lock_avg_r + LOCK_AVG_W'(err_abs) - (lock_avg_r >> 4);
+        lock_avg_r <= lock_avg_nxt;
       end
       lock_r <= (LOCK_LEVEL_W'(lock_avg_r) <= i_lock_thr);
     end
@@ -329,6 +431,11 @@ module cpd_track_loop
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     (sym_loop && !stop_req_r && (i_los_syms != '0) && (dark_run_nxt >= i_los_syms) && i_nco_active)
       |-> ((end_tag_r + SYM_TAG_W'(LOOP_DELAY) - i_nco_sym) >= SYM_TAG_W'(2)));
+
+  // Symbol ends are at least 2 cycles apart, so the count of the previous
+  // symbol is in before the next gains are formed
+  a_gear_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) sym_loop |-> !err_valid_r);
 
   a_one_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) $onehot0(

@@ -24,7 +24,15 @@ FRAME_L = 20
 HEADER_SYMS = 128
 PAD_SYMS = 8
 LOOP_DELAY = 4
-CORR_LIMIT = 1 << 18
+CORR_LIMIT = 1 << 20
+# Gain schedule stages: offset, widest proportional shift, widest integral shift
+GEAR = {
+    "forced": (2, 5, 8),
+    "preset": (2, 6, 5),
+    "payload": (2, 5, 6),
+}
+GEAR_KI_BASE = 7
+GEAR_COUNT_MAX = (1 << 16) - 1
 FREQ_LIMIT = 1 << 14
 LOCK_INIT = 8191
 PHASE_MAX = FRAME_L * ONE - 1
@@ -72,6 +80,8 @@ class Frame:
         self.los = False
         self.integ = 0
         self.lock_avg = LOCK_INIT
+        self.gear_stage = "preset" if acq else "forced"
+        self.gear_count = 0
         self.dark_run = 0
         self.pending = {}
         self.slots = {}
@@ -124,6 +134,20 @@ class Frame:
     def count(self, s, j):
         return min(COUNT_MAX, self.slots.get((s, j), (0, 0))[0])
 
+    def gains(self, field):
+        """Proportional and integral shifts of the symbol's update."""
+        shift = 0
+        if field == FIELD_PAYLOAD:
+            shift = (self.mode_m // FRAME_M).bit_length() - 1
+            if shift > 0 and self.gear_stage != "payload":
+                self.gear_stage = "payload"
+                self.gear_count = 0
+        offset, kp_wide, ki_wide = GEAR[self.gear_stage]
+        step = max(self.gear_count.bit_length() - 1, 0) - offset
+        kp = min(self.cfg["kp"], max(kp_wide, step))
+        ki = min(self.cfg["ki"] + shift, max(ki_wide, 2 * step - GEAR_KI_BASE + shift))
+        return kp, ki
+
     def symbol_end(self, s):
         field = self.field(s)
         if field not in (FIELD_SYNC, FIELD_HEADER, FIELD_PAYLOAD):
@@ -135,11 +159,15 @@ class Frame:
                 best_j = j
         best_count = self.count(s, best_j)
         e = self.slots.get((s, best_j), (0, 0))[1]
+        if sum(self.count(s, j) == best_count for j in range(m)) > 1:
+            e = 0
         cfg = self.cfg
-        corr = clamp((e << 18) >> cfg["kp"], -CORR_LIMIT, CORR_LIMIT)
-        self.integ = clamp(self.integ - ((e << 16) >> cfg["ki"]), -FREQ_LIMIT << 8,
-                           FREQ_LIMIT << 8)
+        kp, ki = self.gains(field)
+        corr = clamp((e << 18) >> kp, -CORR_LIMIT, CORR_LIMIT)
+        self.integ = clamp(self.integ - ((e << 16) >> ki), -FREQ_LIMIT << 8, FREQ_LIMIT << 8)
         self.lock_avg = self.lock_avg + abs(e) - (self.lock_avg >> 4)
+        if self.lock_avg <= cfg["lock_thr"]:
+            self.gear_count = min(self.gear_count + 1, GEAR_COUNT_MAX)
         step = self.rate + (self.integ >> 8)
         self.pending[s + LOOP_DELAY] = (step - corr, step)
         dark = best_count < cfg["los_level"]
@@ -464,8 +492,8 @@ def make_case(name, overrides=None):
                 win = (t + p["base"]) % WIN_MOD
                 cycles[t]["lanes"][lane] = (1, (win << 7) | (tick % TICKS_PER_WIN))
 
-    cfg = dict(kp=p["kp"], ki=p["ki"], los_syms=p["los_syms"], los_level=p["los_level"],
-               mode_m=p["mode_m"], ft_en=p["ft_en"])
+    cfg = dict(kp=p["kp"], ki=p["ki"], lock_thr=p["lock_thr"], los_syms=p["los_syms"],
+               los_level=p["los_level"], mode_m=p["mode_m"], ft_en=p["ft_en"])
     idle = dict(lanes=[(0, 0)] * LANES, ctl=0, arm=(0, 0, 0))
     result = reference(cfg, cycles + [idle] * DRAIN_CYCLES, p["base"])
     return p, cfg, cycles, result

@@ -26,10 +26,10 @@ FIELD_PAYLOAD = 5
 RMS_TARGET    = 0.03
 LOCK_SKIP     = 2000
 SWITCH_SYMS   = 1500
-LOOP_KP       = 8
-LOOP_KI       = 8
+LOOP_KP       = 9
+LOOP_KI       = 11
 TRACK_KP      = 9
-TRACK_KI      = 13
+TRACK_KI      = 11
 
 
 # -----------------------------------------------------------------------------
@@ -48,11 +48,12 @@ class Case:
     track_ki:    int = TRACK_KI
 
 
-# Acceptance runs at ns = 2 and nb = 0.05. The loop starts with the reset
-# gains and takes the tracking gains once locked. The forced cases program
-# the rate with an error, which the loop must take up. The stress cases use
-# a drift thousands of times the 1 ppm/s of the requirement, to show that the
-# loop follows. The wide cases keep the reset gains throughout.
+# Acceptance runs at ns = 2 and nb = 0.05. The loop schedules its own gains,
+# so the host writes the reset shifts again once locked, as a driver that
+# sets its tracking gains would. The forced cases program the rate with an
+# error, which the loop must take up. The stress cases use a drift thousands
+# of times the 1 ppm/s of the requirement, to show that the loop follows.
+# The wide cases never write the shifts.
 CASES = {
     "ft16":       Case(0, True, 30.0, 1.0, 8.0, 8000),
     "ft128":      Case(3, True, -40.0, 1.0, -8.0, 4000),
