@@ -193,7 +193,7 @@ Offset   Name         Access Reset        Description
 0x018    FT_START     RW     0x00000000   Forced start time on the time base
 0x01C    FT_ARM       WO     0x00000000   Arms one forced start
 0x020    FM_MODE      RW     0x00000008   Forced mode
-0x030    LOOP_GAIN    RW     0x00000808   Tracking loop shifts
+0x030    LOOP_GAIN    RW     0x00000B09   Tracking loop shifts
 0x034    LOCK_THR     RW     0x00000200   Lock threshold
 0x038    LOS          RW     0x00000218   Loss-of-signal settings
 0x040    ACQ_DETECT   RW     0x00100020   Preamble detection settings
@@ -318,8 +318,8 @@ symbol that cpd_track processes.
 ========== ====== =========== ====== ==========================================
 Register   Bits   Field       Reset  Description
 ========== ====== =========== ====== ==========================================
-LOOP_GAIN  3:0    KP          8      Proportional shift
-LOOP_GAIN  11:8   KI          8      Integral shift
+LOOP_GAIN  3:0    KP          9      Proportional shift after settling
+LOOP_GAIN  11:8   KI          11     Integral shift after settling
 LOCK_THR   15:0   THRESHOLD   0x200  Lock threshold on the error average
 LOS        7:0    SYMS        24     Dark symbols in a row for loss of
                                      signal, 0 disables it
@@ -403,7 +403,7 @@ table.
 ======= ======================= ===============================================
 Offset  Name                    Increment
 ======= ======================= ===============================================
-0x100   CNT_EVENTS              Valid events presented, up to 8 a cycle
+0x100   CNT_EVENTS              Valid events presented, wrong window included
 0x104   CNT_WIN_ERRORS          Events dropped for a wrong window number
 0x108   CNT_BURSTS              Burst starts followed (header field reached)
 0x10C   CNT_SYNCS               Sync markers found by acquisition

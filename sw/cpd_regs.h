@@ -59,7 +59,7 @@
 #define CPD_FT_START_RESET            0x00000000u
 #define CPD_FT_ARM_RESET              0x00000000u
 #define CPD_FM_MODE_RESET             0x00000008u
-#define CPD_LOOP_GAIN_RESET           0x00000808u
+#define CPD_LOOP_GAIN_RESET           0x00000B09u
 #define CPD_LOCK_THR_RESET            0x00000200u
 #define CPD_LOS_RESET                 0x00000218u
 #define CPD_ACQ_DETECT_RESET          0x00100020u

@@ -79,8 +79,8 @@ package cpd_ctl_pkg;
   localparam logic [TIMEBASE_W-1:0] FT_RATE_RESET = 32'h0800_0000;
   localparam int LOOP_KI_LSB = 8;
 
-  localparam logic [LOOP_SHIFT_W-1:0] LOOP_KP_RESET = 4'd8;
-  localparam logic [LOOP_SHIFT_W-1:0] LOOP_KI_RESET = 4'd8;
+  localparam logic [LOOP_SHIFT_W-1:0] LOOP_KP_RESET = 4'd9;
+  localparam logic [LOOP_SHIFT_W-1:0] LOOP_KI_RESET = 4'd11;
   localparam logic [LOCK_THR_W-1:0] LOCK_THR_RESET = 16'h0200;
   localparam logic [LOS_SYMS_W-1:0] LOS_SYMS_RESET = 8'd24;
   localparam logic [LOS_LEVEL_W-1:0] LOS_LEVEL_RESET = 4'd2;

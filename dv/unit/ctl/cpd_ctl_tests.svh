@@ -48,7 +48,7 @@ task automatic build_table();
   reg_table.push_back('{A_FT_START, ACC_RW, 32'h0, '1});
   reg_table.push_back('{A_FT_ARM, ACC_WO, 32'h0, '0});
   reg_table.push_back('{A_FM_MODE, ACC_RW, 32'h8, 32'h7FF});
-  reg_table.push_back('{A_LOOP_GAIN, ACC_RW, 32'h808, 32'hF0F});
+  reg_table.push_back('{A_LOOP_GAIN, ACC_RW, 32'hB09, 32'hF0F});
   reg_table.push_back('{A_LOCK_THR, ACC_RW, 32'h200, 32'hFFFF});
   reg_table.push_back('{A_LOS, ACC_RW, 32'h218, 32'hFFF});
   reg_table.push_back('{A_ACQ_DETECT, ACC_RW, 32'h0010_0020, 32'h00FF_0FFF});
@@ -213,7 +213,7 @@ task automatic test_regs();
 
   // Counters, clear and clear meeting an increment
   tick();
-  evt_count = 4'd8;
+  evt_count = 4'd5;
   win_err_count = 4'd3;
   tick(100);
   evt_count = 4'd0;
