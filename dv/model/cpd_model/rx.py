@@ -24,10 +24,11 @@ FRAME_SLOTS    = 20
 HEADER_SYMS    = code.HEADER_BITS * code.HEADER_REPEAT
 PAD_SYMS       = code.PAD_SYMS
 LOOP_DELAY     = 4
-C_LIMIT        = 1 << 18
+C_LIMIT        = 1 << 20
 I_LIMIT        = 1 << 22
 I_FRACTION     = 8
 AVG_START      = 8191
+LOCKED_MAX     = 65535
 
 FIELD_NONE     = 0
 FIELD_SYNC     = 2
@@ -44,11 +45,25 @@ STOP_NO_MODE   = "no_mode"
 STOP_SRST      = "soft_reset"
 STOP_DATA_END  = "data_end"
 
+# -----------------------------------------------------------------------------
+# Gain schedule
+# -----------------------------------------------------------------------------
+STAGE_FORCED   = "forced"
+STAGE_PRESET   = "preset"
+STAGE_PAYLOAD  = "payload"
+
+#                offset  kp_wide  ki_wide
+STAGES = {
+    STAGE_FORCED:  (1,      5,       8),
+    STAGE_PRESET:  (2,      6,       5),
+    STAGE_PAYLOAD: (2,      5,       6),
+}
+
 
 @dataclass
 class LoopSettings:
-    kp:        int = 8
-    ki:        int = 8
+    kp:        int = 9
+    ki:        int = 11
     lock_thr:  int = 0x200
     los_level: int = 2
     los_syms:  int = 24
@@ -60,6 +75,15 @@ def rate_word(ppm):
 
 def clamp(value, low, high):
     return max(low, min(high, value))
+
+
+def loop_shifts(settings, stage, locked, length_shift):
+    """Shifts kp and ki for the next update, from the locked count before it."""
+    offset, kp_wide, ki_wide = STAGES[stage]
+    k = max(locked.bit_length() - 1, 0) - offset
+    kp = min(settings.kp, max(kp_wide, k))
+    ki = min(settings.ki + length_shift, max(ki_wide, 2 * k - 7 + length_shift))
+    return kp, ki
 
 
 # -----------------------------------------------------------------------------
@@ -80,6 +104,19 @@ class Symbol:
 
     def pulse_slot(self):
         return int(np.argmax(self.counts[:self.data]))
+
+    def loop_error(self):
+        # a tied pulse count, or a symbol with no event, gives no error
+        data = self.counts[:self.data]
+        pulse = self.pulse_slot()
+        if np.count_nonzero(data == data[pulse]) > 1:
+            return 0
+        return int(self.tsum[pulse])
+
+    def length_shift(self):
+        if self.field != FIELD_PAYLOAD:
+            return 0
+        return (self.data // 16).bit_length() - 1
 
 
 @dataclass
@@ -154,6 +191,8 @@ class FrameRunner:
         integral_nco = 0
         integral = 0
         average = AVG_START
+        locked_count = 0
+        stage = STAGE_FORCED
         dark_run = 0
         los_end = None
         pending = {}
@@ -215,17 +254,26 @@ class FrameRunner:
             # symbol done
             frame.symbols.append(completed)
             if completed.field in (FIELD_SYNC, FIELD_HEADER, FIELD_PAYLOAD):
-                pulse = completed.pulse_slot()
-                data_counts = completed.counts[:completed.data]
-                error = int(completed.tsum[pulse]) if data_counts.any() else 0
-                proportional = clamp((error << 18) >> cfg.kp, -C_LIMIT, C_LIMIT)
-                integral = clamp(integral - ((error << 16) >> cfg.ki), -I_LIMIT, I_LIMIT)
+                length_shift = completed.length_shift()
+                if completed.index == frame.payload_from and length_shift > 0:
+                    locked_count, stage = 0, STAGE_PAYLOAD
+                kp, ki = loop_shifts(cfg, stage, locked_count, length_shift)
+
+                error = completed.loop_error()
+                proportional = clamp((error << 18) >> kp, -C_LIMIT, C_LIMIT)
+                integral = clamp(integral - ((error << 16) >> ki), -I_LIMIT, I_LIMIT)
                 pending[completed.index + LOOP_DELAY] = (proportional, integral)
+
+                # lock, and the locked count for the next symbol's shifts
                 average = average + abs(error) - (average >> 4)
                 locked = average <= cfg.lock_thr
-                frame.loop_trace.append((completed.index, error, proportional, integral, average,
-                                         locked))
-                if int(data_counts[pulse]) < cfg.los_level:
+                if locked:
+                    locked_count = min(locked_count + 1, LOCKED_MAX)
+                frame.loop_trace.append((completed.index, error, kp, ki, proportional, integral,
+                                         average, locked, locked_count))
+
+                pulse = completed.pulse_slot()
+                if int(completed.counts[pulse]) < cfg.los_level:
                     dark_run += 1
                 else:
                     dark_run = 0
