@@ -356,14 +356,32 @@ No gain write    128  −40 ppm, −8 ppm   1 ppm/s     0.015
 ================ ==== ================= =========== ==========
 
 The second figure of a forced case is the error of the programmed rate.
-Every case meets the target without a slip. The RMS error of one burst
-varies with the photon draw, because the settled loop wanders slowly. With
-seeds 2 and 3 the forced cases and the M=128 acquisition case gave 0.012 to
-0.029 slot, and the short forced burst at M=16 of make test gave 0.013 and
-0.038 slot. In both seeds the M=16 acquisition burst was cut short by a
-preamble detection of the new-preamble watch in its payload, so its figure
-does not measure the loop. make test runs short forced bursts at M=16 and
-M=128 and a short burst through acquisition at M=16.
+Every case meets the target without a slip.
+
+The RMS error of one burst varies with the photon draw, because the settled
+loop wanders slowly. The same cases were run with seeds 2 to 5, and the
+results are given in the following table. The short cases are the forced
+bursts of make test (4,000 symbols at M=16, 3,000 at M=128). The short
+burst at M=128 is measured over payload symbols 864 to 2,000, where a
+least-squares estimate of phase and rate from the same symbols still has
+an error of about 0.03 slot, so that case can pass or fail with the draw.
+
+=============== ==== ============= ===================================
+Case            M    RMS (slot)    Note
+=============== ==== ============= ===================================
+Forced          16   0.012–0.019
+Forced          128  0.010–0.021
+Acquisition     128  0.020–0.034   Above 0.03 with seed 4
+Short forced    16   0.009–0.038   Above 0.03 with seed 3
+Short forced    128  0.015–0.036   Above 0.03 with seeds 2, 4 and 5
+Acquisition     16   not measured  New-preamble watch ends the burst
+=============== ==== ============= ===================================
+
+With seeds 2 to 5 the M=16 burst through acquisition was ended in its
+payload by a preamble detection of the new-preamble watch. The acquisition
+reference makes the same detection on the same events, so those runs do
+not measure the loop. make test runs short forced
+bursts at M=16 and M=128 and a short burst through acquisition at M=16.
 
 Unit signals
 ------------
