@@ -11,6 +11,7 @@ import signal
 import subprocess
 import sys
 import time
+from concurrent.futures import ThreadPoolExecutor
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
@@ -85,6 +86,24 @@ def classify(outcome, log_path):
     return "killed"
 
 
+def read_waivers(path):
+    """Waived survivors by id. At most two may be waived, each with a reason."""
+    waivers = {}
+    if os.path.exists(path):
+        with open(path, encoding="utf-8") as handle:
+            for raw in handle:
+                line = raw.split("#", 1)[0].strip()
+                if not line:
+                    continue
+                fields = line.split(None, 1)
+                if len(fields) < 2:
+                    sys.exit(f"mutants: waiver {fields[0]} needs a reason")
+                waivers[fields[0]] = fields[1]
+    if len(waivers) > 2:
+        sys.exit(f"mutants: {len(waivers)} waivers, at most 2 are allowed")
+    return waivers
+
+
 # -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
@@ -96,6 +115,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--unit", action="append", help="units to run (default all)")
     parser.add_argument("--id", action="append", help="mutant ids to run")
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("MUTANT_JOBS", "1")))
+    parser.add_argument("--waivers", default="dv/mutants/waivers.txt")
     parser.add_argument("--prune", action="store_true",
                         help="remove rows that do not build or whose line is gone")
     args = parser.parse_args()
@@ -116,23 +137,30 @@ def main():
 
     build = os.path.abspath(args.build_dir)
     os.makedirs(build, exist_ok=True)
-    results = {}
-    for row in chosen:
+    waivers = read_waivers(os.path.join(root, args.waivers))
+
+    def run_row(row):
         tree = os.path.join(build, f"m{row['id']}", "tree")
         log_path = os.path.join(build, f"m{row['id']}", "test.log")
         copy_tree(root, tree)
         status = apply(tree, row)
+        start = time.monotonic()
         if status is None:
-            start = time.monotonic()
             status = classify(run_make(tree, row["test"].split(), args.timeout, log_path),
                               log_path)
-            seconds = time.monotonic() - start
-        else:
-            seconds = 0.0
         shutil.rmtree(os.path.join(tree, "build"), ignore_errors=True)
-        results[row["id"]] = status
-        print(f"{row['id']:>4} {row['unit']:<7} {row['file']}:{row['line']:<5} "
-              f"{status:<12} {seconds:6.1f} s  {row['test']}", flush=True)
+        return row, status, time.monotonic() - start
+
+    results = {}
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for row, status, seconds in pool.map(run_row, chosen):
+            if status == "survived" and row["id"] in waivers:
+                status = "waived"
+            results[row["id"]] = status
+            print(f"{row['id']:>4} {row['unit']:<7} {row['file']}:{row['line']:<5} "
+                  f"{status:<12} {seconds:6.1f} s  {row['test']}", flush=True)
+            if status == "waived":
+                print(f"       waived: {waivers[row['id']]}")
 
     with open(os.path.join(build, "results.tsv"), "w", encoding="utf-8") as handle:
         for row in chosen:
@@ -145,10 +173,11 @@ def main():
             print(f"mutants: removed rows {' '.join(sorted(gone, key=int))}")
 
     killed = sum(1 for s in results.values() if s == "killed")
+    waived = sum(1 for s in results.values() if s == "waived")
     survived = sum(1 for s in results.values() if s == "survived")
-    other = len(results) - killed - survived
-    print(f"{killed} killed, {survived} survived, {other} not run")
-    return 0 if killed == len(results) else 1
+    other = len(results) - killed - waived - survived
+    print(f"{killed} killed, {waived} waived, {survived} survived, {other} not run")
+    return 0 if killed + waived == len(results) else 1
 
 
 if __name__ == "__main__":
