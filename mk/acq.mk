@@ -10,7 +10,9 @@ ACQ_SRC    := $(shell cat rtl/acq/acq.f rtl/ingest/ingest.f rtl/track/track.f | 
               dv/unit/acq/tb_acq.sv dv/unit/acq/acq_tb.f
 ACQ_CASES  := ppm0 ppm_pos ppm_neg slip_pos slip_neg full8 nb0 bgonly miss srst reset winerr \
               watch16 watch32 watch64 watch128 stop
-ACQ_TESTS  := $(addprefix test-acq-,$(ACQ_CASES)) test-acq-accept-subset
+ACQ_LONG   := long16 long128
+ACQ_SEEDS  := 1 2 3 4
+ACQ_TESTS  := $(addprefix test-acq-,$(ACQ_CASES) $(ACQ_LONG)) test-acq-accept-subset
 
 TESTS += $(ACQ_TESTS)
 
@@ -32,6 +34,17 @@ $(addprefix test-acq-,$(ACQ_CASES)): test-acq-%: $(ACQ_BIN)
 	$(ACQ_BIN) +case=$(ACQ_BUILD)/cases/$* > $(ACQ_BUILD)/cases/$*/sim.log 2>&1 || \
 	  { cat $(ACQ_BUILD)/cases/$*/sim.log; exit 1; }
 	$(PYTHON) dv/unit/acq/acq_case.py check --case $* --out $(ACQ_BUILD)/cases/$*
+
+# -----------------------------------------------------------------------------
+# Long random payloads under the watch, several seeds
+# -----------------------------------------------------------------------------
+$(addprefix test-acq-,$(ACQ_LONG)): test-acq-%: $(ACQ_BIN)
+	@set -e; for seed in $(ACQ_SEEDS); do \
+	  out=$(ACQ_BUILD)/cases/$*-$$seed; \
+	  $(PYTHON) dv/unit/acq/acq_case.py gen --case $* --seed $$seed --out $$out; \
+	  $(ACQ_BIN) +case=$$out > $$out/sim.log 2>&1 || { cat $$out/sim.log; exit 1; }; \
+	  $(PYTHON) dv/unit/acq/acq_case.py check --case $* --seed $$seed --out $$out; \
+	done
 
 # -----------------------------------------------------------------------------
 # Acceptance: ns = 2, nb = 0.05, offsets across +-50 ppm

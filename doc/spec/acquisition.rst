@@ -112,9 +112,9 @@ The fold detects a preamble when both conditions hold:
    16·S ≥ i_det_bg_mul·E
 
 The first condition keeps sparse background from passing. The second
-scales the threshold with the measured level, which also keeps a payload
-at any PPM order from passing, because scrambled user data spreads its
-pulses over the data slots and raises E with W.
+scales the threshold with the measured level. A fold that may hold payload
+needs a larger signal at the end of its second epoch, as given under
+New-preamble watch.
 
 Preset
 ------
@@ -219,6 +219,49 @@ Scrambling of the user data keeps regular data, all-zero data included,
 from producing the long runs of one PPM symbol that would look like a
 preamble.
 
+Watch minimum
+^^^^^^^^^^^^^
+
+While the watch runs, a detection at the end of the second epoch needs
+
+   S ≥ 4·i_det_min
+
+in place of S ≥ i_det_min. The watch runs from its fold start until the
+field of cpd_track reads None, which is the span in which a preset would be
+reported on o_new_preamble. The first epoch and the condition on E are the
+same as in the search, so the preset timing of the Timing budget section
+holds for a new burst as well.
+
+Random payload does not fold flat. At M = 16 the payload symbol is as long
+as the fold period, and the data slots of one epoch fill unevenly enough
+to give S up to 40, with S up to 2.4 times E, at ns = 2 and nb = 0.05. The
+search condition passes about 3 epochs in 100 of such a payload and the
+following epoch, which adds to the same bins, often passes too. Most
+bursts of 8,000 symbols are then ended early. The spread of a payload fold
+grows with the square root of its events, and the signal of a preamble
+grows with its length, so the larger minimum is applied over the two
+epochs together.
+
+The following table gives the largest S over two epochs of random payload
+against the smallest S over two epochs of a preamble, both from the
+reference. The payload runs are 8,000 symbols or more long (20 seeds at
+M = 16, 8 at the other orders), and the preamble runs are 100 seeds at
+rate offsets across ±50 ppm.
+
+================= ====== ====== ====== ======= ========
+Link              M = 16 M = 32 M = 64 M = 128 Preamble
+================= ====== ====== ====== ======= ========
+ns = 2, nb = 0.05 59     42     34     25      441
+ns = 1, nb = 0.2  46     43     40     35      214
+ns = 4, nb = 0.05 96     64     46     41      912
+================= ====== ====== ====== ======= ========
+
+With the default i_det_min the watch minimum is 128. At ns = 2 and
+nb = 0.05 it is 2.2 times the largest payload signal, and the smallest
+preamble signal is 3.4 times the minimum. At ns = 1 and nb = 0.2 the two
+factors are 2.8 and 1.7. The payload signal rises with ns, and at ns = 4 the
+payload factor is down to 1.3.
+
 Settings
 --------
 
@@ -226,12 +269,13 @@ The settings come from registers of cpd_ctl. They are sampled at the end of
 every peak search (i_det_min, i_det_bg_mul, i_sync_floor, i_sync_bg_mul)
 and at the preset (i_sync_window). The defaults below meet the acquisition
 targets at ns = 2 and nb = 0.05, and keep the fold of a payload below the
-detection threshold.
+watch minimum.
 
 =============== ===== ======= =================================================
 Port            Width Default Meaning
 =============== ===== ======= =================================================
-i_det_min       12    32      Least signal S for a detection
+i_det_min       12    32      Least signal S for a detection, times 4 for
+                              the watch after its second epoch
 i_det_bg_mul    8     16      Signal against background E, in sixteenths
 i_sync_floor    8     124     Sync floor against S − S1, in 1/1024
 i_sync_bg_mul   8     14      Sync threshold against B, in 1/1024
@@ -284,6 +328,12 @@ bins separate neighbouring hypotheses only weakly over 256 symbols. The
 tracking loop takes up the rest in the RTL runs. The one reference miss has
 no loop to follow its rate error. make test runs the first 8 bursts and 8
 background stretches of the same sets through the RTL.
+
+make test also sends one burst with 8,000 random payload symbols at
+M = 16, and one at M = 128, for each of 4 seeds at ns = 2 and nb = 0.05.
+The watch must report no new preamble in any of them. With the watch
+minimum equal to i_det_min, the reference and the RTL end the M = 16 burst
+early for seeds 1 and 3.
 
 Ports
 -----

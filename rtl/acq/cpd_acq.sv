@@ -71,10 +71,14 @@ module cpd_acq
   logic                     new_preamble_r;
 
   logic                     detect_r;
+  logic                     detect_watch_r;
   logic                     done_r;
   logic                     peak_done;
   logic                     outcome;
+  logic                     outcome_watch;
+  logic                     watching;
   logic                     peak_detect;
+  logic                     peak_detect_watch;
   logic                     frame;
   logic                     miss;
   logic                     stopped;
@@ -83,9 +87,13 @@ module cpd_acq
   logic                     epoch_end;
   logic                     disable_now;
 
-  assign disable_now = i_srst || !i_enable;
-  assign epoch_end   = fold_on_r && (epoch_r == EPOCH_W'(EPOCH_WINDOWS - 1));
-  assign outcome     = peak_done ? peak_detect : detect_r;
+  assign disable_now   = i_srst || !i_enable;
+  assign epoch_end     = fold_on_r && (epoch_r == EPOCH_W'(EPOCH_WINDOWS - 1));
+  assign outcome       = peak_done ? peak_detect : detect_r;
+  assign outcome_watch = peak_done ? peak_detect_watch : detect_watch_r;
+
+  // A fold that may hold payload ends only on the watch minimum
+  assign watching      = watch_r && (i_nco.field != FIELD_NONE);
 
   always_comb begin
     fold_start = 1'b0;
@@ -128,14 +136,14 @@ module cpd_acq
         end
         if (epoch_end) begin
           epoch_r <= '0;
-          if (outcome && second_r) begin
+          if (second_r && (watching ? outcome_watch : outcome)) begin
             state_r        <= ACQ_SYNC;
             fold_on_r      <= 1'b0;
             preset_r       <= 1'b1;
-            new_preamble_r <= watch_r && (i_nco.field != FIELD_NONE);
+            new_preamble_r <= watching;
           end else begin
-            second_r  <= outcome;
-            restart_r <= !outcome;
+            second_r  <= !second_r && outcome;
+            restart_r <= second_r || !outcome;
           end
         end else begin
           epoch_r <= epoch_r + 1'b1;
@@ -162,11 +170,13 @@ module cpd_acq
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || disable_now || !fold_on_r || epoch_end) begin
-      detect_r <= 1'b0;
-      done_r   <= 1'b0;
+      detect_r       <= 1'b0;
+      detect_watch_r <= 1'b0;
+      done_r         <= 1'b0;
     end else if (peak_done) begin
-      detect_r <= peak_detect;
-      done_r   <= 1'b1;
+      detect_r       <= peak_detect;
+      detect_watch_r <= peak_detect_watch;
+      done_r         <= 1'b1;
     end
   end
 
@@ -221,6 +231,7 @@ module cpd_acq
       .o_bin         (winner_bin),
       .o_done        (peak_done),
       .o_detect      (peak_detect),
+      .o_detect_watch(peak_detect_watch),
       .o_signal      (peak_signal),
       .o_sync_thr    (sync_thr)
   );

@@ -27,6 +27,7 @@ module cpd_acq_peak
     output logic [ BIN_IDX_W-1:0]            o_bin,
     output logic                             o_done,
     output logic                             o_detect,
+    output logic                             o_detect_watch,
     output logic [    SUM4_W-1:0]            o_signal,
     output logic [SYNC_THR_W-1:0]            o_sync_thr
 );
@@ -222,6 +223,7 @@ module cpd_acq_peak
   logic [ TOTAL_W-1:0] bg_d_r;
   logic                bg_done_r;
   logic                detect_r;
+  logic                detect_watch_r;
   logic                dec_done_r;
 
   logic [ TOTAL_W-1:0] bg;
@@ -240,15 +242,21 @@ module cpd_acq_peak
   assign unused_share = ^share[BG_SHIFT-1:0];
 
   localparam int PROD_W = MUL_W + EST_BG_W;
+  localparam int WATCH_MIN_W = DET_MIN_W + WATCH_SHIFT;
 
   always_ff @(posedge i_clk) begin
-    logic [SUM4_W-1:0] signal;
-    logic [PROD_W-1:0] level;
-    signal = (EST_BG_W'(peak_w_r) > est_bg_r) ? peak_w_r - SUM4_W'(est_bg_r) : '0;
-    level  = PROD_W'(i_det_bg_mul) * PROD_W'(est_bg_r);
-    signal_r <= signal;
-    bg_d_r   <= bg_r;
-    detect_r <= (signal >= SUM4_W'(i_det_min)) && ((PROD_W'(signal) << 4) >= level);
+    logic [     SUM4_W-1:0] signal;
+    logic [     PROD_W-1:0] level;
+    logic [WATCH_MIN_W-1:0] watch_min;
+    logic                   above_bg;
+    signal    = (EST_BG_W'(peak_w_r) > est_bg_r) ? peak_w_r - SUM4_W'(est_bg_r) : '0;
+    level     = PROD_W'(i_det_bg_mul) * PROD_W'(est_bg_r);
+    watch_min = WATCH_MIN_W'(i_det_min) << WATCH_SHIFT;
+    above_bg  = (PROD_W'(signal) << 4) >= level;
+    signal_r       <= signal;
+    bg_d_r         <= bg_r;
+    detect_r       <= (signal >= SUM4_W'(i_det_min)) && above_bg;
+    detect_watch_r <= (WATCH_MIN_W'(signal) >= watch_min) && above_bg;
   end
 
   // Sync threshold
@@ -298,6 +306,7 @@ module cpd_acq_peak
   assign o_bin          = win_r.bin;
   assign o_done         = dec_done_r;
   assign o_detect       = detect_r;
+  assign o_detect_watch = detect_watch_r;
   assign o_sync_thr     = sync_thr_r;
   assign o_signal       = signal_r;
 
@@ -311,6 +320,10 @@ module cpd_acq_peak
   a_winner_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
     win_done_r |-> ((win_r.hyp < HYP_W'(HYPS)) && (win_r.bin < BIN_IDX_W'(BINS))));
+
+  a_watch_implies_detect :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+    dec_done_r && detect_watch_r |-> detect_r);
 
   a_total_covers_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)

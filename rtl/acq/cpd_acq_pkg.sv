@@ -46,6 +46,9 @@ package cpd_acq_pkg;
   localparam int SYNC_BG_MUL_DEFAULT = 14;
   localparam int SYNC_WIN_DEFAULT = 400;
 
+  // Watch minimum signal is i_det_min times 4
+  localparam int WATCH_SHIFT = 2;
+
   // ---------------------------------------------------------------------------
   // Sync correlator
   // ---------------------------------------------------------------------------

@@ -25,6 +25,7 @@ MARKER_31      = (code.PREAMBLE_SYMS + 31) * FRAME_SLOTS
 PHASE_TOL      = 0.5
 FRAME_LOW      = 10.0 - 0.75
 FRAME_HIGH     = 19.0 + 0.75
+LONG_SYMBOLS   = 8000
 
 
 # -----------------------------------------------------------------------------
@@ -95,6 +96,11 @@ def build(case, seed):
         mode = {"watch16": 0, "watch32": 1, "watch64": 2, "watch128": 3}[case]
         link.ppm = float(rng.uniform(-50, 50))
         bursts = [burst(mode, payload(mode, rng, zero=True))]
+        tail = 256
+    elif case in ("long16", "long128"):
+        mode = 0 if case == "long16" else 3
+        link.ppm = float(rng.uniform(-50, 50))
+        bursts = [burst(mode, payload(mode, rng, symbols=LONG_SYMBOLS))]
         tail = 256
     elif case == "stop":
         mode = 3
@@ -210,6 +216,11 @@ class FieldLog:
                 return c
         return None
 
+    def first_none(self, first):
+        if self.value(first) == FIELD_NONE:
+            return first
+        return self.first(first, (FIELD_NONE,))
+
     def none_between(self, first, last):
         if self.value(first) == FIELD_NONE:
             return True
@@ -243,7 +254,11 @@ def check(stream, expect, settings, log_rows, ncycles, quiet=False):
         return None
 
     while True:
-        pred = acq_ref.run_fold(events, fold_start, ncycles - 4, settings)
+        watch_end = None
+        if watch:
+            watch_end = fields.first_none(fold_start)
+            watch_end = ncycles if watch_end is None else watch_end
+        pred = acq_ref.run_fold(events, fold_start, ncycles - 4, settings, watch_end=watch_end)
         got = take()
         if pred is None:
             if got is not None:

@@ -30,6 +30,7 @@ CORR_SYMS     = 31
 EVAL_SLOT     = 10
 FRAME_SLOT    = 14
 COUNT_MAX     = 15
+WATCH_SHIFT   = 2
 
 
 @dataclass
@@ -101,7 +102,7 @@ def fold_counts(events, fold_start, first, last):
     return counts
 
 
-def peak_search(bins, settings, end_window=0, base_signal=0):
+def peak_search(bins, settings, end_window=0, base_signal=0, watch=False):
     """Peak, background, signal, decision and sync threshold of one fold."""
     bins = np.minimum(bins, BIN_MAX)
     roll = [np.roll(bins, -k, axis=1) for k in range(-2, 6)]
@@ -119,7 +120,8 @@ def peak_search(bins, settings, end_window=0, base_signal=0):
     background = int(total[h] - sum8[h][b])
     share = (BG_SHARE * background) >> 10
     signal = max(peak - share, 0)
-    detect = signal >= settings.det_min and 16 * signal >= settings.det_bg_mul * share
+    least = settings.det_min << WATCH_SHIFT if watch else settings.det_min
+    detect = signal >= least and 16 * signal >= settings.det_bg_mul * share
     added = max(signal - base_signal, 0)
     threshold = max((added * settings.sync_floor) >> 10,
                     (background * settings.sync_bg_mul) >> 10)
@@ -127,8 +129,12 @@ def peak_search(bins, settings, end_window=0, base_signal=0):
                   min(threshold, 1023))
 
 
-def run_fold(events, fold_start, limit, settings, log=None):
-    """Epochs from a fold start until a preset or the window limit."""
+def run_fold(events, fold_start, limit, settings, log=None, watch_end=None):
+    """Epochs from a fold start until a preset or the window limit.
+
+    The second epoch of a fold that ends before window watch_end is judged
+    with the watch minimum.
+    """
     epoch = fold_start
     bins = np.zeros((HYPS, BINS), dtype=np.int64)
     second = False
@@ -136,10 +142,11 @@ def run_fold(events, fold_start, limit, settings, log=None):
     while epoch + EPOCH_WINDOWS <= limit:
         bins = bins + fold_counts(events, fold_start, epoch, epoch + FOLD_WINDOWS)
         bins = np.minimum(bins, BIN_MAX)
-        result = peak_search(bins, settings, epoch + FOLD_WINDOWS, base if second else 0)
+        nxt = epoch + EPOCH_WINDOWS
+        watch = second and watch_end is not None and nxt - 1 < watch_end
+        result = peak_search(bins, settings, epoch + FOLD_WINDOWS, base if second else 0, watch)
         if log is not None:
             log.append(result)
-        nxt = epoch + EPOCH_WINDOWS
         if result.detect and second:
             phase = (hyp_phase(result.hyp, fold_start, nxt) - (result.bin << BIN_SHIFT)) % SYM_NCO
             return Preset(nxt, RATES[result.hyp], phase, result.hyp, result.bin,
