@@ -54,7 +54,7 @@ STAGE_PAYLOAD  = "payload"
 
 #                offset  kp_wide  ki_wide
 STAGES = {
-    STAGE_FORCED:  (1,      5,       8),
+    STAGE_FORCED:  (2,      5,       8),
     STAGE_PRESET:  (2,      6,       5),
     STAGE_PAYLOAD: (2,      5,       6),
 }
