@@ -10,8 +10,7 @@ it: operations that meet on the same state, full queues, errors and resets
 in mid-operation, and the budgets. A second review of the plan against the
 requirements added four cases. Each finding that held is listed below with
 its fix and the test or run that covers it. The coverage column names make
-targets. A target marked as a known issue exists but does not pass yet,
-and the README lists it with its reason.
+targets.
 
 First review
 ------------
@@ -35,8 +34,9 @@ The first review found the ten faults in the following table.
      - Six lanes with lane = address mod 6. Since π(y) ≡ y mod 2 and
        π(y) ≡ 2y mod 3, each bit position of a step uses one lane in every
        bank.
-     - test-model (request count on every bank and lane), the lane
-       assertion in cpd_llrmem, outer unit tests at rate 1/3
+     - test-model-llr (requests on every bank and lane in every cycle),
+       the lane assertion in cpd_llrmem, test-outer and test-dec at rate
+       1/3, test-top-modes-m16 to test-top-modes-m128
    * - 2
      - At rate 2/3 the two bits of an even step lie in different banks and
        offsets, so one offset generator and one bank accumulator per engine
@@ -44,13 +44,13 @@ The first review found the ten faults in the following table.
      - Serious
      - One offset generator and one bank accumulator per engine for each
        bit position of a step.
-     - Outer unit tests, bit-exact at rates 1/3, 1/2 and 2/3
+     - test-outer, bit-exact at rates 1/3, 1/2 and 2/3
    * - 3
      - A period-two puncturing pattern at rate 1/2 puts odd engines at the
        other phase and gives segments of 1,049 or 1,051 bits.
      - Minor
      - Rate 1/2 keeps two bits every step, rate 2/3 keeps two then one.
-     - test-model (segment check), outer unit tests at rate 1/2
+     - test-model-code (segment check), test-outer at rate 1/2
    * - 4
      - An M=16 burst following an M=128 burst with no gap finds no free
        buffer for its second codeword, because the last M=128 codeword
@@ -58,7 +58,7 @@ The first review found the ten faults in the following table.
      - Serious
      - Each bank is two half-depth RAMs, giving four half-buffers allocated
        in ring order.
-     - Top-level mode-change tests in both orders
+     - test-top-mode-change-128-16, -16-128, -64-16 and -16-64
    * - 5
      - A burst that stops mid-codeword with the next burst 256 slots later
        keeps the state machine in the old payload, because loss of signal
@@ -67,7 +67,7 @@ The first review found the ten faults in the following table.
      - The fold runs during the payload, and a new preamble or the armed
        start ends the burst with a truncated record. The timing chapter
        states the loss-of-signal rule.
-     - Top-level early-end tests with a long gap, a 256-slot gap and no gap
+     - test-top-truncated-long-gap, -short-gap and -no-gap, test-acq-stop
    * - 6
      - A soft reset with a record on the stream under backpressure either
        leaves the queue waiting for a codeword that no longer decodes or
@@ -75,34 +75,38 @@ The first review found the ten faults in the following table.
      - Serious
      - The output stage keeps the decision buffer of its started record to
        the last beat. Everything else is discarded and counted.
-     - cpd_ctl unit test and the top-level soft reset test
+     - test-ctl-srst, test-top-soft-reset
    * - 7
      - In the EN_ACQ = 0 build, loss of signal and a missed sync return to
        an acquisition state that does not exist.
      - Minor
      - With forced timing the block returns to idle or to a pending armed
        start.
-     - EN_ACQ = 0 top-level test with loss of signal and a re-armed burst
+     - test-ctl-live-noacq (loss of signal, then a re-armed burst),
+       test-top-noacq-forced
    * - 8
      - A codeword with no signal never reaches the decoder in a live burst,
        because loss of signal ends the burst first.
      - Minor
      - The error table says so. The estimate floors are exercised with weak
        but nonzero signal.
-     - Chest unit test, top-level weak-signal and zero-background tests
+     - test-chest (nb = 0, ns = 0 and very weak signal). The top-level
+       weak-signal and zero-background scenarios are not written yet
    * - 9
      - With no background a sync threshold scaled only by the background is
        zero, and sync locks one symbol early on a partial match.
      - Minor
      - The threshold is the larger of a floor scaled by the peak signal and
        a multiple of the background.
-     - Acquisition test at nb = 0
+     - test-acq-nb0
    * - 10
      - The window buffers and boundary metrics need about 140 kbit, not
        60 kbit, and an M=128 iteration takes about 2,300 cycles.
      - Minor
      - Budgets corrected.
-     - make synth area report, inner phase cycle measurement
+     - make synth DESIGN=<unit> storage figures, test-inner and
+       test-outer phase cycles. The decision buffers hold twice their
+       budget (README, known issues)
 
 Second review
 -------------
@@ -126,7 +130,8 @@ The second review found the four cases in the following table.
      - The user data and CRC are scrambled with PRBS15 before encoding and
        descrambled after decoding. The fold is cleared at the first payload
        symbol.
-     - Top-level all-zero data test
+     - test-top-zero-data, test-acq-watch16 to test-acq-watch128,
+       test-acq-long16 and test-acq-long128
    * - 12
      - A one-codeword M=16 burst between two M=128 bursts with no gaps
        leaves one free half-buffer when the second M=128 burst starts, so
@@ -134,14 +139,15 @@ The second review found the four cases in the following table.
      - Serious
      - A two-half codeword keeps segments 0 to 7 in RAM pairs of its first
        half-buffer and claims the second only when segment 8 starts.
-     - cpd_cwbuf unit test and the top-level sandwich test
+     - test-cwbuf (ring scenario), test-top-m16-between-m128
    * - 13
      - A soft reset that restarted the window counter would leave every
        later event with the wrong window number, for good, because the front
        end cannot see the soft reset.
      - Serious
      - The time base is reset only by i_rst_n and runs through soft reset.
-     - Top-level soft reset test with a front end that ignores soft reset
+     - test-top-soft-reset and test-top-reset-first-cycle, whose front
+       end ignores the soft reset
    * - 14
      - A burst truncated by the armed start of the next burst also used up
        that start, so the next burst was lost. It was unclear whether a
@@ -149,4 +155,5 @@ The second review found the four cases in the following table.
      - Serious
      - After a truncation by a new start the new burst begins at once. A
        pending armed start survives loss of signal.
-     - Top-level early-end tests with forced timing
+     - test-top-truncated-no-gap and -short-gap with forced timing,
+       test-track-restart, test-ctl-records, test-ctl-live-noacq
