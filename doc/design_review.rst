@@ -157,3 +157,29 @@ The second review found the four cases in the following table.
        pending armed start survives loss of signal.
      - test-top-truncated-no-gap and -short-gap with forced timing,
        test-track-restart, test-ctl-records, test-ctl-live-noacq
+
+Found during design
+-------------------
+
+The fault in the following table was found by the decoder model's noiseless
+decode test after the code had been specified.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 15
+     - At rate 2/3, keeping p0 at odd steps makes the punctured code
+       catastrophic. The input pattern 1, 0, 1, 0, ... leaves every kept
+       bit zero after its first steps, so rate 2/3 never passes its CRC,
+       even without noise.
+     - Serious
+     - Odd steps of rate 2/3 keep p1. The kept positions and the LLR memory
+       addressing are unchanged.
+     - test-model-decode (puncturing weight check and noiseless decode at
+       every M), test-outer at rate 2/3
