@@ -144,6 +144,11 @@ module tb_cwbuf;
       end
       if (cw_accept) expect_event($sformatf("A %0d %0d", cw_burst_num, cw_num));
       if (drop) expect_event($sformatf("D %0d", drop_cw_num));
+      if (drop && est_beat.valid) begin
+        $display("FAIL: cycle %0d beat of dropped codeword %0d sent to the estimate", cycle,
+                 drop_cw_num);
+        errors++;
+      end
       if (burst_done) expect_event("B");
     end
   end
