@@ -68,6 +68,12 @@ task automatic check_reset_values();
   end
 endtask
 
+task automatic expect_enables(input logic [31:0] ctrl);
+  if (ft_en !== ctrl[2] || fm_en !== ctrl[3] || es_en !== ctrl[4]) begin
+    fail($sformatf("enables FT %0b FM %0b ES %0b, CTRL %08h", ft_en, fm_en, es_en, ctrl));
+  end
+endtask
+
 // -----------------------------------------------------------------------------
 // Registers
 // -----------------------------------------------------------------------------
@@ -91,6 +97,7 @@ task automatic test_regs();
   int iters[6] = '{0, 1, 5, 8, 9, 15};
 
   check_reset_values();
+  expect_enables(ctrl_reset());
   if (det_min !== 12'd32 || det_bg_mul !== 8'd16 || sync_floor !== 8'd124
       || sync_bg_mul !== 8'd14 || sync_window !== 10'd400) begin
     fail("acquisition settings differ from their defaults");
@@ -114,6 +121,7 @@ task automatic test_regs();
       endcase
       if (r.addr == A_STATUS) continue;
       u_axil.expect_read(r.addr, want);
+      if (r.addr == A_CTRL) expect_enables(want);
     end
     if (r.access == ACC_RW) u_axil.write(r.addr, r.reset);
   end
@@ -607,8 +615,60 @@ task automatic truncate_by_preamble(input int cw);
   pulse_preset(1'b1);
 endtask
 
+// The chapter fixes the state after loss of signal in the pad but not the
+// record, so a truncated record for the first codeword may appear or not.
+task automatic lose_signal_in_pad(input mode_t mode, input logic [2:0] rest);
+  logic [31:0] v;
+  hdr_burst_num = 16'(burst_count);
+  cur_burst = burst_count;
+  burst_count++;
+  cur_mode = mode;
+  hdr_done = 1'b1;
+  hdr_ok = 1'b1;
+  hdr_corrected = 1'b0;
+  hdr_mode = mode;
+  tick();
+  hdr_done = 1'b0;
+  field = FIELD_PAD;
+  expect_state(ST_PAD, "header accepted");
+
+  cw_index = 7'd0;
+  expected.push_back('{is_cw: 0,
+                     status:
+                     status_word
+                     (
+                         4'd2,
+                         0,
+                         overflow_next,
+                         0,
+                         0,
+                         mode.m_code,
+                         mode.rate,
+                         0,
+                         16'(
+                         cur_burst
+                         ),
+                         0,
+                         0
+                     ),
+                     burst: 16'(cur_burst), cw: 0, beats: 0, optional: 1});
+  los = 1'b1;
+  tick();
+  los   = 1'b0;
+  field = FIELD_NONE;
+  expect_state(rest, "loss of signal in the pad");
+
+  // Queue empty and output idle
+  do begin
+    u_axil.read(A_STATUS, v);
+  end while (v[20:16] != 5'd0 || v[6]);
+  tick(2);
+  if (expected.size() > 0 && expected[$].optional) void'(expected.pop_back());
+  overflow_next = 1'b0;
+endtask
+
 // Search, a sync miss, a burst cut short by a new preamble, the new burst
-// followed to its end, and loss of signal in the sync field
+// followed to its end, and loss of signal in the sync field and the pad
 task automatic live_acq();
   mode_t mode;
   int stops;
@@ -642,7 +702,7 @@ task automatic live_acq();
   accept_cw(1);
   tick(30);
   aborts = abort_pulses;
-  stops = stop_pulses;
+  stops  = stop_pulses;
   truncate_by_preamble(2);
   expect_state(ST_SYNC, "new preamble");
   if (abort_pulses != aborts + 1) fail("no abort for the truncated codeword");
@@ -687,6 +747,13 @@ task automatic live_acq();
   if (delivered_cw != 6 || delivered_events != 1) begin
     fail($sformatf("%0d codewords and %0d events delivered", delivered_cw, delivered_events));
   end
+
+  // Loss of signal in the pad
+  u_axil.write(A_CTRL, ctrl_reset() | 32'h1);
+  pulse_preset(1'b0);
+  pulse_sync(1'b1);
+  pulse_frame_start();
+  lose_signal_in_pad(mode, ST_SEARCH);
 endtask
 
 // Forced timing only: loss of signal returns to idle, a pending start
@@ -747,6 +814,11 @@ task automatic live_forced();
   expect_counter(C_SYNC_MISSES, 0);
   read_counter(C_CW_ACCEPTED, v);
   if (v != 32'(accepted)) fail($sformatf("%0d codewords accepted, expected %0d", v, accepted));
+
+  // Loss of signal in the pad
+  u_axil.write(A_FT_ARM, 32'h1);
+  pulse_frame_start();
+  lose_signal_in_pad(mode, ST_IDLE);
 endtask
 
 task automatic test_live();
