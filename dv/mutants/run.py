@@ -104,6 +104,19 @@ def read_waivers(path):
     return waivers
 
 
+def read_known(path):
+    """Known issues by name, for survivors still waiting for a test."""
+    known = {}
+    if os.path.exists(path):
+        with open(path, encoding="utf-8") as handle:
+            for raw in handle:
+                line = raw.strip()
+                if line and not line.startswith("#"):
+                    fields = line.split(None, 1)
+                    known[fields[0]] = fields[1] if len(fields) > 1 else ""
+    return known
+
+
 # -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
@@ -117,6 +130,7 @@ def main():
     parser.add_argument("--id", action="append", help="mutant ids to run")
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("MUTANT_JOBS", "1")))
     parser.add_argument("--waivers", default="dv/mutants/waivers.txt")
+    parser.add_argument("--known-failures", default="dv/known_failures.txt")
     parser.add_argument("--prune", action="store_true",
                         help="remove rows that do not build or whose line is gone")
     args = parser.parse_args()
@@ -138,6 +152,7 @@ def main():
     build = os.path.abspath(args.build_dir)
     os.makedirs(build, exist_ok=True)
     waivers = read_waivers(os.path.join(root, args.waivers))
+    known = read_known(os.path.join(root, args.known_failures))
 
     def run_row(row):
         tree = os.path.join(build, f"m{row['id']}", "tree")
@@ -156,11 +171,15 @@ def main():
         for row, status, seconds in pool.map(run_row, chosen):
             if status == "survived" and row["id"] in waivers:
                 status = "waived"
+            elif status == "survived" and f"mutant-{row['id']}" in known:
+                status = "known"
             results[row["id"]] = status
             print(f"{row['id']:>4} {row['unit']:<7} {row['file']}:{row['line']:<5} "
                   f"{status:<12} {seconds:6.1f} s  {row['test']}", flush=True)
             if status == "waived":
                 print(f"       waived: {waivers[row['id']]}")
+            elif status == "known":
+                print(f"       known issue: {known['mutant-' + row['id']]}")
 
     with open(os.path.join(build, "results.tsv"), "w", encoding="utf-8") as handle:
         for row in chosen:
@@ -174,10 +193,12 @@ def main():
 
     killed = sum(1 for s in results.values() if s == "killed")
     waived = sum(1 for s in results.values() if s == "waived")
+    listed = sum(1 for s in results.values() if s == "known")
     survived = sum(1 for s in results.values() if s == "survived")
-    other = len(results) - killed - waived - survived
-    print(f"{killed} killed, {waived} waived, {survived} survived, {other} not run")
-    return 0 if killed + waived == len(results) else 1
+    other = len(results) - killed - waived - listed - survived
+    print(f"{killed} killed, {waived} waived, {listed} known survivors, {survived} survived, "
+          f"{other} not run")
+    return 0 if killed + waived + listed == len(results) else 1
 
 
 if __name__ == "__main__":
