@@ -60,13 +60,26 @@ def run_group(group, timeout, log_dir):
     return [run_target(t, timeout, log_dir) for t in group]
 
 
-def family(target):
+def fragment_of(mk_dir="mk"):
+    """The make fragment that adds each test target to TESTS."""
+    owner = {}
+    for name in sorted(os.listdir(mk_dir)):
+        if not name.endswith(".mk"):
+            continue
+        result = subprocess.run(
+            [os.environ.get("MAKE", "make"), "-s", "--no-print-directory", "-f",
+             os.path.join(mk_dir, name), "--eval", "_tests: ; @echo $(TESTS)", "_tests"],
+            capture_output=True, text=True, check=True)
+        for target in result.stdout.split():
+            owner[target] = name
+    return owner
+
+
+def family(target, owner):
     # Targets of one fragment share a build folder, so they run in turn. Top
     # scenarios lock their shared simulator build and may run side by side.
-    parts = target.split("-")
-    if len(parts) < 3 or parts[1] == "top":
-        return target
-    return parts[1]
+    fragment = owner.get(target, target)
+    return target if fragment == "top.mk" else fragment
 
 
 def tail(path, lines=15):
@@ -100,9 +113,10 @@ def main():
     expected = []
     unexpected_pass = []
 
+    owner = fragment_of()
     groups = {}
     for target in targets:
-        groups.setdefault(family(target), []).append(target)
+        groups.setdefault(family(target, owner), []).append(target)
 
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_group, g, args.timeout, args.log_dir) for g in groups.values()]
