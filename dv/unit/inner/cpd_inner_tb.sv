@@ -287,13 +287,19 @@ module cpd_inner_tb
   // ---------------------------------------------------------------------------
   // Soft reset in mid-phase
   // ---------------------------------------------------------------------------
+  // The interrupted phase runs in another mode, so the phase after it must
+  // take its own mode from the start strobe and not from the stopped one.
   task automatic interrupt_phase(input int delay);
+    m_code_e case_code;
+    case_code = m_code;
     foreach (llr_mem[a]) llr_mem[a] = LLR_W'($urandom);
     @(negedge clk);
     start      = 1'b1;
     first_iter = 1'b1;
+    m_code     = (case_code == M_16) ? M_32 : M_16;
     @(negedge clk);
-    start = 1'b0;
+    start  = 1'b0;
+    m_code = case_code;
     repeat (delay) @(negedge clk);
     srst = 1'b1;
     @(negedge clk);
