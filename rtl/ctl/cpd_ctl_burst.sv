@@ -53,7 +53,7 @@ module cpd_ctl_burst
 
   logic                           in_sync;
   logic                           in_header;
-  logic                           in_payload;
+  logic                           after_header;
   logic                           acq_start;
   logic                           new_start;
   logic                           sync_lost;
@@ -71,7 +71,7 @@ module cpd_ctl_burst
   assign rest_state   = i_search ? BST_SEARCH : BST_IDLE;
   assign in_sync      = (state_r == BST_SYNC);
   assign in_header    = (state_r == BST_HEADER);
-  assign in_payload   = (state_r == BST_PAD) || (state_r == BST_PAYLOAD);
+  assign after_header = (state_r == BST_PAD) || (state_r == BST_PAYLOAD);
 
   // An acquisition preset starts the next burst as the armed start does
   assign acq_start    = i_search && i_acq_preset;
@@ -80,12 +80,12 @@ module cpd_ctl_burst
 
   // A normal end in the same cycle as a new start or a loss of signal wins,
   // so the finished burst is not reported as truncated.
-  assign ends_early   = in_payload && !i_burst_done && (new_start || i_los);
+  assign ends_early   = (state_r == BST_PAYLOAD) && !i_burst_done && (new_start || i_los);
   assign truncate     = ends_early && !dropped_r && !i_drop;
-  assign abandon      = in_header && (new_start || i_los);
+  assign abandon      = (in_header || (state_r == BST_PAD)) && (new_start || i_los);
   assign follow       = i_frame_start && i_enable;
   assign header_error = in_header && i_hdr_done && !i_hdr_ok && !new_start && !i_los;
-  assign drop_record  = in_payload && i_drop && !dropped_r;
+  assign drop_record  = after_header && i_drop && !dropped_r;
 
   always_comb begin
     state_nxt = state_r;
@@ -187,7 +187,7 @@ module cpd_ctl_burst
       // start that is not followed. A followed start keeps the framing it
       // just began.
       burst_stop_r <= (new_start && !i_enable) || header_error || sync_lost
-                      || (!new_start && i_los && (in_header || (in_payload && !i_burst_done)));
+                      || (!new_start && i_los && (in_header || (after_header && !i_burst_done)));
       abort_r <= ends_early || abandon;
 
       cnt_burst_r <= follow;
