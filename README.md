@@ -65,9 +65,11 @@ mutants, well past the ten minutes it aims at.
 | `make mutants` | Mutants of the units listed in `dv/mutants/ci_units.txt` |
 
 Targets outside CI: `make fer` (accuracy, about 30 minutes),
-`make acq-acceptance`, `make track-acceptance`, `make formal-pi`,
-`make top-macros` (a top-level scenario on the RAM macro mapping) and
-`make synth`.
+`make acq-acceptance` (all 200 bursts and 200 background-only runs),
+`make track-acceptance`, `make top-macros` (a top-level scenario on the RAM
+macro mapping) and `make synth`. CI runs fixed subsets of the two
+acceptance runs instead: `test-acq-accept-subset` (seeds 1 to 8 of both
+sets), `test-track-accept-subset` and `test-track-accept-m128`.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Python 3
 with NumPy and SciPy, and the OpenROAD flow scripts for synthesis.
