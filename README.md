@@ -53,8 +53,8 @@ ports and registers in `doc/interface.rst` and the review findings in
 ## Testing
 
 The test command is `bash .ci/run`. It installs the packages it needs and
-runs the steps below, ending with one line `N passed, N failed`. It takes
-about an hour on 8 cores, most of it in the top-level scenarios and the
+runs the steps below, ending with one line `N passed, N failed`. A run took
+35 minutes on 8 cores, most of it in the top-level scenarios and the
 mutants, well past the ten minutes it aims at.
 
 | Target | What it runs |
