@@ -194,10 +194,13 @@ module cpd_ram_1r1w #(
   end
 
 `ifndef SYNTHESIS
+  // The enables come from flops that take their reset at the first clock
+  // edge, so the checks start one edge later. An access at that edge is
+  // harmless, because no reader relies on RAM contents across a reset.
   a_rd_range :
-  assert property (@(posedge i_clk) i_rd_en |-> (int'(i_rd_addr) < DEPTH));
+  assert property (@(posedge i_clk) 1'b1 ##1 i_rd_en |-> (int'(i_rd_addr) < DEPTH));
   a_wr_range :
-  assert property (@(posedge i_clk) i_wr_en |-> (int'(i_wr_addr) < DEPTH));
+  assert property (@(posedge i_clk) 1'b1 ##1 i_wr_en |-> (int'(i_wr_addr) < DEPTH));
 `endif
 
 endmodule

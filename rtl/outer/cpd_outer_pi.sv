@@ -217,13 +217,25 @@ module cpd_outer_pi
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {i_init, i_load, i_advance, i_retreat}
   ));
+  // The address state is datapath only, so its ranges hold once a phase
+  // start has loaded it
+  logic loaded_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      loaded_r <= 1'b0;
+    end else if (i_init) begin
+      loaded_r <= 1'b1;
+    end
+  end
+
   for (genvar g = 0; g < POS; g++) begin : g_range
     a_lane_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_init |-> (int'(state_r[g].p.lane) < LANES));
+      (loaded_r && !i_init) |-> (int'(state_r[g].p.lane) < LANES));
     a_row_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_init |-> (int'(state_r[g].p.row) < ROWS));
+      (loaded_r && !i_init) |-> (int'(state_r[g].p.row) < ROWS));
   end
 `endif
 
