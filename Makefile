@@ -25,13 +25,30 @@ PARAMS_default  :=
 PARAMS_max_m_64 := MAX_M=64
 PARAMS_no_acq   := EN_ACQ=0
 
+# -----------------------------------------------------------------------------
+# Simulation flags common to every Verilator build
+# -----------------------------------------------------------------------------
+# Every simulator starts from random flop and RAM contents, and carries line,
+# branch and cover-property counters, so one build serves tests and coverage.
+# Runs go through dv/bin/simrun, which fixes the seed from the test name and
+# gives each run its own coverage data file.
+SIM_JOBS     ?= 3
+SIM_XFLAGS   := --x-assign unique --x-initial unique
+SIM_COVFLAGS := --coverage-line --coverage-user
+SIM_VFLAGS   := $(SIM_XFLAGS) $(SIM_COVFLAGS)
+COV_DIR      := $(BUILD_DIR)/coverage
+COV_DATA     := $(COV_DIR)/data
+SIM_RUN       = SIM_NAME=$@ SIM_COV_DIR=$(COV_DATA) dv/bin/simrun
+SIM_ENV       = SIM_NAME=$@ SIM_COV_DIR=$(COV_DATA)
+
 # Unit fragments append to these
-TESTS   :=
+TESTS        :=
+TESTS_FIRST  :=
 MUTANT_UNITS :=
 
 -include mk/*.mk
 
-.PHONY: help lint test elab mutants fer $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: help lint test elab coverage mutants fer $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 # -----------------------------------------------------------------------------
 # Help
@@ -40,6 +57,7 @@ help:
 	@echo "make lint         Verilator -Wall and slang on cpd_top, every shipped build"
 	@echo "make test         every target in TESTS, ends with 'N passed, N failed'"
 	@echo "make elab         Yosys elaboration check, every shipped build"
+	@echo "make coverage     line, branch and cover-point figures of the last test run"
 	@echo "make mutants      mutants of the units in MUTANT_UNITS"
 	@echo "make fer          frame error rate, bit-true against floating point (long)"
 	@echo "make top-macros   one top-level scenario on the RAM macro mapping (long)"
@@ -65,8 +83,12 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
+# Coverage data of an earlier run is cleared, so the figures of make coverage
+# belong to this run alone.
 test:
-	$(PYTHON) dv/bin/run_tests.py --timeout $(TEST_TIMEOUT) \
+	rm -rf $(COV_DATA)
+	@mkdir -p $(COV_DATA)
+	$(PYTHON) dv/bin/run_tests.py --first '$(TESTS_FIRST)' --timeout $(TEST_TIMEOUT) \
 	  --known-failures dv/known_failures.txt \
 	  --log-dir $(BUILD_DIR)/infra/tests -- $(TESTS)
 

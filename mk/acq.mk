@@ -5,7 +5,7 @@
 ACQ_BUILD  := $(BUILD_DIR)/acq
 ACQ_BIN    := $(ACQ_BUILD)/obj/tb_acq
 ACQ_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-              -CFLAGS -O1 -j 2 --top-module tb_acq
+              -CFLAGS -O1 -j 2 --top-module tb_acq $(SIM_VFLAGS)
 ACQ_SRC    := $(shell cat rtl/acq/acq.f rtl/ingest/ingest.f rtl/track/track.f | grep -v '^//') \
               dv/unit/acq/tb_acq.sv dv/unit/acq/acq_tb.f
 ACQ_CASES  := ppm0 ppm_pos ppm_neg slip_pos slip_neg full8 nb0 bgonly miss srst reset winerr \
@@ -31,7 +31,7 @@ $(ACQ_BIN): $(ACQ_SRC)
 # -----------------------------------------------------------------------------
 $(addprefix test-acq-,$(ACQ_CASES)): test-acq-%: $(ACQ_BIN)
 	$(PYTHON) dv/unit/acq/acq_case.py gen --case $* --out $(ACQ_BUILD)/cases/$*
-	$(ACQ_BIN) +case=$(ACQ_BUILD)/cases/$* > $(ACQ_BUILD)/cases/$*/sim.log 2>&1 || \
+	$(SIM_RUN) $(ACQ_BIN) +case=$(ACQ_BUILD)/cases/$* > $(ACQ_BUILD)/cases/$*/sim.log 2>&1 || \
 	  { cat $(ACQ_BUILD)/cases/$*/sim.log; exit 1; }
 	$(PYTHON) dv/unit/acq/acq_case.py check --case $* --out $(ACQ_BUILD)/cases/$*
 
@@ -42,7 +42,7 @@ $(addprefix test-acq-,$(ACQ_LONG)): test-acq-%: $(ACQ_BIN)
 	@set -e; for seed in $(ACQ_SEEDS); do \
 	  out=$(ACQ_BUILD)/cases/$*-$$seed; \
 	  $(PYTHON) dv/unit/acq/acq_case.py gen --case $* --seed $$seed --out $$out; \
-	  $(ACQ_BIN) +case=$$out > $$out/sim.log 2>&1 || { cat $$out/sim.log; exit 1; }; \
+	  $(SIM_RUN) $(ACQ_BIN) +case=$$out > $$out/sim.log 2>&1 || { cat $$out/sim.log; exit 1; }; \
 	  $(PYTHON) dv/unit/acq/acq_case.py check --case $* --seed $$seed --out $$out; \
 	done
 
@@ -52,9 +52,11 @@ $(addprefix test-acq-,$(ACQ_LONG)): test-acq-%: $(ACQ_BIN)
 # CI runs seeds 1 to 8 of both sets through the RTL. acq-acceptance runs all
 # 200 of each through the reference and the RTL.
 test-acq-accept-subset: $(ACQ_BIN)
-	$(PYTHON) dv/unit/acq/acq_accept.py --sim $(ACQ_BIN) --out $(ACQ_BUILD)/accept-subset \
+	SIM_BIN=$(ACQ_BIN) $(SIM_ENV) $(PYTHON) dv/unit/acq/acq_accept.py --sim dv/bin/simrun \
+	  --out $(ACQ_BUILD)/accept-subset \
 	  --bursts 8 --background 8 --rtl 8
 
 acq-acceptance: $(ACQ_BIN)
-	$(PYTHON) dv/unit/acq/acq_accept.py --sim $(ACQ_BIN) --out $(ACQ_BUILD)/accept \
+	SIM_BIN=$(ACQ_BIN) $(SIM_ENV) $(PYTHON) dv/unit/acq/acq_accept.py --sim dv/bin/simrun \
+	  --out $(ACQ_BUILD)/accept \
 	  --bursts 200 --background 200 --rtl 200 --jobs 2

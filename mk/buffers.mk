@@ -3,7 +3,7 @@
 # =============================================================================
 
 BUF_BUILD  := $(BUILD_DIR)/buffers
-BUF_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -CFLAGS -O1 -j 0
+BUF_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -CFLAGS -O1 -j $(SIM_JOBS) $(SIM_VFLAGS)
 BUF_PKG    := rtl/pkg/cpd_pkg.sv rtl/common/cpd_ram_sp.sv
 
 TESTS += test-chest test-chest-accuracy
@@ -28,7 +28,7 @@ test-chest: chest-table
 	$(VERILATOR) $(BUF_VFLAGS) --top-module tb_chest --Mdir $(BUF_BUILD)/chest/obj \
 	  rtl/pkg/cpd_pkg.sv $(shell cat rtl/chest/chest.f) dv/unit/chest/tb_chest.sv -o tb_chest \
 	  > $(BUF_BUILD)/chest/build.log 2>&1 || { cat $(BUF_BUILD)/chest/build.log; exit 1; }
-	$(BUF_BUILD)/chest/obj/tb_chest +case=$(BUF_BUILD)/chest | tee $(BUF_BUILD)/chest/run.log
+	$(SIM_RUN) $(BUF_BUILD)/chest/obj/tb_chest +case=$(BUF_BUILD)/chest | tee $(BUF_BUILD)/chest/run.log
 	@grep -q "^PASS" $(BUF_BUILD)/chest/run.log
 
 # Slope and table error against the exact formula, limits as the chapter states
@@ -54,7 +54,7 @@ test-cwbuf test-cwbuf-64:
 	  --Mdir $(BUF_BUILD)/cwbuf$(MAX_M_TEST)/obj $(CWBUF_RTL) dv/unit/cwbuf/tb_cwbuf.sv -o tb_cwbuf \
 	  > $(BUF_BUILD)/cwbuf$(MAX_M_TEST)/build.log 2>&1 || { cat $(BUF_BUILD)/cwbuf$(MAX_M_TEST)/build.log; exit 1; }
 	@fail=0; for c in $$(cat $(BUF_BUILD)/cwbuf$(MAX_M_TEST)/scenarios.txt); do \
-	  $(BUF_BUILD)/cwbuf$(MAX_M_TEST)/obj/tb_cwbuf +case=$(BUF_BUILD)/cwbuf$(MAX_M_TEST)/$$c \
+	  $(SIM_RUN) $(BUF_BUILD)/cwbuf$(MAX_M_TEST)/obj/tb_cwbuf +case=$(BUF_BUILD)/cwbuf$(MAX_M_TEST)/$$c \
 	    > $(BUF_BUILD)/cwbuf$(MAX_M_TEST)/$$c.log 2>&1; \
 	  echo "$$c: $$(grep -E '^(PASS|FAIL)' $(BUF_BUILD)/cwbuf$(MAX_M_TEST)/$$c.log | tail -1)"; \
 	  grep -q "^PASS" $(BUF_BUILD)/cwbuf$(MAX_M_TEST)/$$c.log || fail=1; \

@@ -5,7 +5,7 @@
 CTL_BUILD   := $(BUILD_DIR)/ctl
 CTL_TB_F    := dv/unit/ctl/ctl_tb.f
 CTL_VFLAGS  := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-               --top-module cpd_ctl_tb +incdir+dv/unit/ctl -CFLAGS -O1 -j 0
+               --top-module cpd_ctl_tb +incdir+dv/unit/ctl -CFLAGS -O1 -j $(SIM_JOBS) $(SIM_VFLAGS)
 CTL_SRC     := $(wildcard rtl/pkg/*.sv rtl/ctl/*.sv rtl/ctl/*.f dv/unit/ctl/*)
 
 # Unit builds: default, MAX_M = 64 and EN_ACQ = 0
@@ -30,7 +30,7 @@ $(CTL_BUILD)/sim_%/cpd_ctl_tb: $(CTL_SRC)
 # Each run takes a test name and a list of seeds
 define ctl_run
 	for seed in $(3); do \
-	  $(CTL_BUILD)/sim_$(1)/cpd_ctl_tb +TEST=$(2) +SEED=$$seed || exit 1; \
+	  $(SIM_RUN) $(CTL_BUILD)/sim_$(1)/cpd_ctl_tb +TEST=$(2) +SEED=$$seed || exit 1; \
 	done
 endef
 

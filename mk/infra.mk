@@ -4,7 +4,7 @@
 
 RAM_BUILD      := $(BUILD_DIR)/infra/ram
 RAM_VFLAGS     := --binary --timing --assert -Wall -Wno-fatal --top-module cpd_ram_tb \
-                  -CFLAGS -O1 -j 0
+                  -CFLAGS -O1 -j $(SIM_JOBS) $(SIM_VFLAGS)
 
 TESTS += test-ram test-ram-macros
 
@@ -17,13 +17,13 @@ test-ram:
 	@mkdir -p $(RAM_BUILD)/flops
 	$(VERILATOR) $(RAM_VFLAGS) -GMAPPED=0 --Mdir $(RAM_BUILD)/flops \
 	  -f dv/unit/ram/cpd_ram_tb.f -o cpd_ram_tb
-	$(RAM_BUILD)/flops/cpd_ram_tb
+	$(SIM_RUN) $(RAM_BUILD)/flops/cpd_ram_tb
 
 test-ram-macros:
 	@mkdir -p $(RAM_BUILD)/macros
 	$(VERILATOR) $(RAM_VFLAGS) -GMAPPED=1 +define+CPD_RAM_MACROS --Mdir $(RAM_BUILD)/macros \
 	  -f dv/models/cpd_fakeram.f -f dv/unit/ram/cpd_ram_tb.f -o cpd_ram_tb
-	$(RAM_BUILD)/macros/cpd_ram_tb
+	$(SIM_RUN) $(RAM_BUILD)/macros/cpd_ram_tb
 
 # -----------------------------------------------------------------------------
 # Top level on the macro mapping (outside CI)
@@ -40,7 +40,7 @@ top-macros:
 	  { echo "top-macros: $(TOP_MACRO_CASE) does not run on the default build"; exit 1; }
 	$(VERILATOR) $(TOP_VFLAGS) +define+CPD_RAM_MACROS --Mdir $(TOP_MACRO_BUILD)/sim_default \
 	  -f dv/models/cpd_fakeram.f -f $(TOP_FLIST) $(TOP_TB_FILES) -o cpd_tb_top
-	$(TOP_MACRO_BUILD)/sim_default/cpd_tb_top $$(cat $(TOP_MACRO_BUILD)/$(TOP_MACRO_CASE)/plusargs.txt) \
+	$(SIM_RUN) $(TOP_MACRO_BUILD)/sim_default/cpd_tb_top $$(cat $(TOP_MACRO_BUILD)/$(TOP_MACRO_CASE)/plusargs.txt) \
 	  > $(TOP_MACRO_BUILD)/$(TOP_MACRO_CASE)/sim.log 2>&1; status=$$?; \
 	  grep -E 'MEASURE|MISMATCH|ERROR|TEST' $(TOP_MACRO_BUILD)/$(TOP_MACRO_CASE)/sim.log | head -20; \
 	  test $$status -eq 0 && grep -q '^TEST PASSED' $(TOP_MACRO_BUILD)/$(TOP_MACRO_CASE)/sim.log

@@ -3,7 +3,8 @@
 # =============================================================================
 
 INNER_BUILD  := $(BUILD_DIR)/inner
-INNER_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O0 -j 0
+INNER_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O0 -j $(SIM_JOBS) \
+                $(SIM_VFLAGS)
 INNER_RTL    := rtl/pkg/cpd_pkg.sv rtl/common/cpd_maxstar.sv rtl/common/cpd_ram_1r1w.sv \
                 $(shell cat rtl/inner/inner.f)
 INNER_DUMP   := PYTHONPATH=dv/model $(PYTHON) dv/model/dump_dec_case.py case \
@@ -44,7 +45,7 @@ $(INNER_BUILD)/tb/cpd_inner_tb: $(INNER_RTL) dv/unit/inner/cpd_inner_tb.sv
 test-inner: $(INNER_STAMP) $(INNER_BUILD)/tb/cpd_inner_tb
 	@fail=0; for c in $(INNER_CASES); do \
 	  name=$${c%%:*}; \
-	  $(INNER_BUILD)/tb/cpd_inner_tb +case=$(INNER_BUILD)/cases/$$name +verilator+rand+reset+2 +srst_at=200 \
+	  $(SIM_RUN) $(INNER_BUILD)/tb/cpd_inner_tb +case=$(INNER_BUILD)/cases/$$name +srst_at=200 \
 	    > $(INNER_BUILD)/$$name.log 2>&1; \
 	  grep -E "^(INFO|PASS|FAIL|ERROR)" $(INNER_BUILD)/$$name.log | grep -v "image matches"; \
 	  grep -q "^PASS" $(INNER_BUILD)/$$name.log || fail=1; \
@@ -67,7 +68,7 @@ $(INNER_BUILD)/tb64/cpd_inner_tb: $(INNER_RTL) dv/unit/inner/cpd_inner_tb.sv $(w
 
 test-inner-max64: $(INNER_STAMP) $(INNER_BUILD)/tb64/cpd_inner_tb
 	@fail=0; for name in $(INNER_CASES_64); do \
-	  $(INNER_BUILD)/tb64/cpd_inner_tb +case=$(INNER_BUILD)/cases/$$name +verilator+rand+reset+2 \
+	  $(SIM_RUN) $(INNER_BUILD)/tb64/cpd_inner_tb +case=$(INNER_BUILD)/cases/$$name \
 	    > $(INNER_BUILD)/max64_$$name.log 2>&1; \
 	  grep -E "^(PASS|FAIL|ERROR)" $(INNER_BUILD)/max64_$$name.log; \
 	  grep -q "^PASS" $(INNER_BUILD)/max64_$$name.log || fail=1; \
@@ -88,6 +89,6 @@ $(INNER_BUILD)/recur/cpd_inner_recur_tb: $(INNER_RECUR_RTL) dv/unit/inner/cpd_in
 	  $(INNER_RECUR_RTL) dv/unit/inner/cpd_inner_recur_tb.sv -o cpd_inner_recur_tb
 
 test-inner-recur: $(INNER_BUILD)/recur/cpd_inner_recur_tb
-	@$(INNER_BUILD)/recur/cpd_inner_recur_tb +verilator+seed+7 > $(INNER_BUILD)/recur.log 2>&1; \
+	@$(SIM_RUN) $(INNER_BUILD)/recur/cpd_inner_recur_tb > $(INNER_BUILD)/recur.log 2>&1; \
 	  grep -E "^(PASS|FAIL|ERROR)" $(INNER_BUILD)/recur.log; \
 	  grep -q "^PASS" $(INNER_BUILD)/recur.log

@@ -3,7 +3,8 @@
 # =============================================================================
 
 OUTER_BUILD  := $(BUILD_DIR)/outer
-OUTER_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1 -j 0
+OUTER_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1 -j $(SIM_JOBS) \
+                $(SIM_VFLAGS)
 OUTER_RTL    := rtl/pkg/cpd_pkg.sv rtl/common/cpd_maxstar.sv rtl/common/cpd_ram_sp.sv \
                 rtl/common/cpd_ram_1r1w.sv $(shell cat rtl/outer/outer.f rtl/dec/dec.f)
 OUTER_DUMP   := PYTHONPATH=dv/model $(PYTHON) dv/model/dump_dec_case.py
@@ -33,7 +34,7 @@ test-outer: outer-cases
 	$(VERILATOR) $(OUTER_VFLAGS) --top-module tb_outer --Mdir $(OUTER_BUILD)/tb_outer \
 	  $(OUTER_RTL) dv/unit/outer/tb_outer.sv -o tb_outer
 	@fail=0; for c in $(OUTER_CASES); do \
-	  $(OUTER_BUILD)/tb_outer/tb_outer +case=$(OUTER_BUILD)/cases/$$c > $(OUTER_BUILD)/$$c.log 2>&1; \
+	  $(SIM_RUN) $(OUTER_BUILD)/tb_outer/tb_outer +case=$(OUTER_BUILD)/cases/$$c > $(OUTER_BUILD)/$$c.log 2>&1; \
 	  grep -E "^(INFO|PASS|FAIL|ERROR)" $(OUTER_BUILD)/$$c.log | grep -v "iteration [2-8] " ; \
 	  grep -q "^PASS" $(OUTER_BUILD)/$$c.log || fail=1; \
 	done; exit $$fail
@@ -52,7 +53,7 @@ test-dec: outer-cases
 	@mkdir -p $(OUTER_BUILD)/tb_dec
 	$(VERILATOR) $(OUTER_VFLAGS) --top-module tb_dec --Mdir $(OUTER_BUILD)/tb_dec \
 	  $(OUTER_RTL) dv/unit/dec/tb_dec.sv -o tb_dec
-	$(OUTER_BUILD)/tb_dec/tb_dec \
+	$(SIM_RUN) $(OUTER_BUILD)/tb_dec/tb_dec \
 	  +cases=$(subst $(eval) ,$(comma),$(addprefix $(OUTER_BUILD)/cases/,$(OUTER_DEC_CASES))) \
 	  > $(OUTER_BUILD)/tb_dec.log 2>&1; grep -E "^(INFO|PASS|FAIL|ERROR)" $(OUTER_BUILD)/tb_dec.log
 	@grep -q "^PASS" $(OUTER_BUILD)/tb_dec.log
@@ -74,8 +75,9 @@ test-pi-perm:
 	  $(VERILATOR) $(OUTER_VFLAGS) --top-module tb_pi_perm -GN=$$n -GF2=$$((210 % n)) \
 	    -GBANKS=$$((n / 30)) --Mdir $(OUTER_BUILD)/pi$$n $(OUTER_PI_FILES) \
 	    dv/formal/tb_pi_perm.sv -o tb_pi_perm > $(OUTER_BUILD)/pi$$n/build.log 2>&1 || exit 1; \
-	  $(OUTER_BUILD)/pi$$n/tb_pi_perm | grep -E "^(PASS|ERROR|%Error)" ; \
-	  $(OUTER_BUILD)/pi$$n/tb_pi_perm | grep -q "^PASS" || exit 1; \
+	  $(SIM_RUN) $(OUTER_BUILD)/pi$$n/tb_pi_perm > $(OUTER_BUILD)/pi$$n/run.log 2>&1; \
+	  grep -E "^(simrun|PASS|ERROR|%Error)" $(OUTER_BUILD)/pi$$n/run.log; \
+	  grep -q "^PASS" $(OUTER_BUILD)/pi$$n/run.log || exit 1; \
 	done
 
 # Bounded proof of depth 40, past the end of both passes, where the harness

@@ -5,7 +5,7 @@
 RXF_BUILD  := $(BUILD_DIR)/rxfront
 RXF_BIN    := $(RXF_BUILD)/obj/cpd_rxfront_tb
 RXF_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDPARAM \
-              -CFLAGS -O1 -j 0 --top-module cpd_rxfront_tb
+              -CFLAGS -O1 -j $(SIM_JOBS) --top-module cpd_rxfront_tb $(SIM_VFLAGS)
 RXF_SRC    := rtl/pkg/cpd_pkg.sv $(shell cat rtl/ingest/ingest.f rtl/track/track.f) \
               dv/unit/rxfront/cpd_rxfront_tb.sv
 RXF_INGEST := basic wrap ppm_pos ppm_neg m32 m64 m128 full winerr sat
@@ -29,8 +29,8 @@ $(RXF_BIN): $(RXF_SRC) dv/unit/rxfront/rxfront.f
 # -----------------------------------------------------------------------------
 $(addprefix test-ingest-,$(RXF_INGEST)): test-ingest-%: $(RXF_BIN)
 	$(PYTHON) dv/unit/rxfront/rxfront_case.py --case $* --out $(RXF_BUILD)/cases/$*
-	$(RXF_BIN) +case=$(RXF_BUILD)/cases/$* +verilator+rand+reset+2 +verilator+seed+7
+	$(SIM_RUN) $(RXF_BIN) +case=$(RXF_BUILD)/cases/$*
 
 $(addprefix test-track-,$(RXF_TRACK)): test-track-%: $(RXF_BIN)
 	$(PYTHON) dv/unit/rxfront/rxfront_case.py --case $* --out $(RXF_BUILD)/cases/$*
-	$(RXF_BIN) +case=$(RXF_BUILD)/cases/$* +verilator+rand+reset+2 +verilator+seed+7
+	$(SIM_RUN) $(RXF_BIN) +case=$(RXF_BUILD)/cases/$*

@@ -5,9 +5,9 @@
 TOP_BUILD    := $(BUILD_DIR)/top
 TOP_CASES    := dv/tests/cases
 TOP_TB_FILES := dv/tb/cpd_fe_bfm.sv dv/tb/cpd_axil_master.sv dv/tb/cpd_axis_sink.sv \
-                dv/tb/cpd_scoreboard.sv dv/tb/cpd_tb_top.sv
+                dv/tb/cpd_scoreboard.sv dv/tb/cpd_cover.sv dv/tb/cpd_tb_top.sv
 TOP_VFLAGS   := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint \
-                -Wno-style --top-module cpd_tb_top -CFLAGS -O2 -j 0
+                -Wno-style --top-module cpd_tb_top -CFLAGS -O2 -j $(SIM_JOBS) $(SIM_VFLAGS)
 TOP_MODEL    := PYTHONPATH=dv/model $(PYTHON) -m cpd_model.top
 
 # -----------------------------------------------------------------------------
@@ -41,7 +41,7 @@ TOP_RTL := $(shell find rtl -name '*.sv' -o -name '*.f' 2>/dev/null)
 $(TOP_BUILD)/sim_%/cpd_tb_top: $(TOP_RTL) $(TOP_TB_FILES)
 	@mkdir -p $(TOP_BUILD)
 	@test -f rtl/top/cpd_top.sv || { echo "top sim: rtl/top/cpd_top.sv is missing"; exit 1; }
-	flock $(TOP_BUILD)/sim.lock sh -c '\
+	flock $(TOP_BUILD)/sim_$*.lock sh -c '\
 	  if [ -f $@ ] && [ -z "$$(find $^ -newer $@ | head -1)" ]; then exit 0; fi; \
 	  $(VERILATOR) $(TOP_VFLAGS) $(addprefix -G,$(PARAMS_$*)) \
 	    --Mdir $(TOP_BUILD)/sim_$* -f $(TOP_FLIST) $(TOP_TB_FILES) -o cpd_tb_top'
@@ -58,11 +58,39 @@ test-top-$(1):
 	@mkdir -p $(TOP_BUILD)/$(1)
 	$(TOP_MODEL) --case $(TOP_CASES)/$(1).json --out $(TOP_BUILD)/$(1)
 	$$(MAKE) --no-print-directory $(TOP_BUILD)/sim_$$$$(cat $(TOP_BUILD)/$(1)/build.txt)/cpd_tb_top
-	$(TOP_BUILD)/sim_$$$$(cat $(TOP_BUILD)/$(1)/build.txt)/cpd_tb_top \
+	$$(SIM_RUN) $(TOP_BUILD)/sim_$$$$(cat $(TOP_BUILD)/$(1)/build.txt)/cpd_tb_top \
 	  $$$$(cat $(TOP_BUILD)/$(1)/plusargs.txt) > $(TOP_BUILD)/$(1)/sim.log 2>&1; \
-	  status=$$$$?; grep -E 'MEASURE|MISMATCH|ERROR|WATCHDOG|LATENCY|TEST|expected|actual' \
+	  status=$$$$?; grep -E 'simrun|COVER|MEASURE|MISMATCH|ERROR|WATCHDOG|LATENCY|TEST|expected|actual' \
 	  $(TOP_BUILD)/$(1)/sim.log | head -60; \
 	  test $$$$status -eq 0 && grep -q '^TEST PASSED' $(TOP_BUILD)/$(1)/sim.log
 endef
 
 $(foreach name,$(TOP_SCENARIOS) $(TOP_LONG),$(eval $(call top_scenario,$(name))))
+
+# -----------------------------------------------------------------------------
+# Same traffic from two initial-state seeds
+# -----------------------------------------------------------------------------
+# The output beats of both runs must match one for one, so that no output
+# depends on the power-up contents of a flop or RAM.
+TOP_SEEDS_CASE := m16-forced
+TOP_SEEDS      := 11 23
+
+TESTS       += test-top-init-seeds
+TESTS_FIRST += test-top-acceptance1
+
+.PHONY: test-top-init-seeds
+
+test-top-init-seeds:
+	@mkdir -p $(TOP_BUILD)/$@
+	$(TOP_MODEL) --case $(TOP_CASES)/$(TOP_SEEDS_CASE).json --out $(TOP_BUILD)/$@
+	$(MAKE) --no-print-directory $(TOP_BUILD)/sim_$$(cat $(TOP_BUILD)/$@/build.txt)/cpd_tb_top
+	@set -e; for seed in $(TOP_SEEDS); do \
+	  SIM_SEED=$$seed $(SIM_RUN) $(TOP_BUILD)/sim_$$(cat $(TOP_BUILD)/$@/build.txt)/cpd_tb_top \
+	    $$(cat $(TOP_BUILD)/$@/plusargs.txt) +beats_log=$(TOP_BUILD)/$@/beats_$$seed.txt \
+	    > $(TOP_BUILD)/$@/sim_$$seed.log 2>&1 || { tail -20 $(TOP_BUILD)/$@/sim_$$seed.log; exit 1; }; \
+	  grep -q '^TEST PASSED' $(TOP_BUILD)/$@/sim_$$seed.log; \
+	  echo "seed $$seed: $$(wc -l < $(TOP_BUILD)/$@/beats_$$seed.txt) beats"; \
+	done
+	@test -s $(TOP_BUILD)/$@/beats_$(word 1,$(TOP_SEEDS)).txt
+	diff $(addprefix $(TOP_BUILD)/$@/beats_,$(addsuffix .txt,$(TOP_SEEDS))) | head -20; \
+	  cmp -s $(addprefix $(TOP_BUILD)/$@/beats_,$(addsuffix .txt,$(TOP_SEEDS)))

@@ -5,7 +5,7 @@
 TRA_BUILD  := $(BUILD_DIR)/track_accept
 TRA_BIN    := $(TRA_BUILD)/obj/tb_track_accept
 TRA_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-              -CFLAGS -O1 -j 2 --top-module tb_track_accept
+              -CFLAGS -O1 -j 2 --top-module tb_track_accept $(SIM_VFLAGS)
 TRA_SRC    := $(shell cat rtl/acq/acq.f rtl/ingest/ingest.f rtl/track/track.f | grep -v '^//') \
               dv/unit/track_accept/tb_track_accept.sv dv/unit/track_accept/track_accept.f
 
@@ -21,12 +21,13 @@ $(TRA_BIN): $(TRA_SRC)
 # CI runs short bursts at M=16 and M=128. track-acceptance runs the long
 # bursts, forced and through acquisition, the stress cases and the reset gains.
 test-track-accept-subset: $(TRA_BIN)
-	$(PYTHON) dv/unit/track_accept/track_accept.py --sim $(TRA_BIN) \
+	SIM_BIN=$(TRA_BIN) $(SIM_ENV) $(PYTHON) dv/unit/track_accept/track_accept.py --sim dv/bin/simrun \
 	  --out $(TRA_BUILD)/subset --subset
 
 test-track-accept-m128: $(TRA_BIN)
-	$(PYTHON) dv/unit/track_accept/track_accept.py --sim $(TRA_BIN) \
+	SIM_BIN=$(TRA_BIN) $(SIM_ENV) $(PYTHON) dv/unit/track_accept/track_accept.py --sim dv/bin/simrun \
 	  --out $(TRA_BUILD)/subset --cases short128
 
 track-acceptance: $(TRA_BIN)
-	$(PYTHON) dv/unit/track_accept/track_accept.py --sim $(TRA_BIN) --out $(TRA_BUILD)/accept
+	SIM_BIN=$(TRA_BIN) $(SIM_ENV) $(PYTHON) dv/unit/track_accept/track_accept.py --sim dv/bin/simrun \
+	  --out $(TRA_BUILD)/accept

@@ -96,6 +96,8 @@ def main():
     parser.add_argument("--known-failures", default="dv/known_failures.txt")
     parser.add_argument("--log-dir", default="build/infra/tests")
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("TEST_JOBS", "1")))
+    parser.add_argument("--first", default="",
+                        help="targets started ahead of the others, longest first")
     parser.add_argument("targets", nargs="*")
     args = parser.parse_args()
 
@@ -118,8 +120,15 @@ def main():
     for target in targets:
         groups.setdefault(family(target, owner), []).append(target)
 
+    # Long targets start first, so that they do not set the end of the run
+    first = [t for t in args.first.split() if t in targets]
+    ordered = sorted(groups.values(),
+                     key=lambda g: min((first.index(t) for t in g if t in first),
+                                       default=len(first)))
+
+    start = time.monotonic()
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_group, g, args.timeout, args.log_dir) for g in groups.values()]
+        futures = [pool.submit(run_group, g, args.timeout, args.log_dir) for g in ordered]
         results = (r for future in as_completed(futures) for r in future.result())
         for target, status, seconds, log_path in results:
             ok = status == "pass"
@@ -144,6 +153,7 @@ def main():
         print(f"known failures that now pass: {' '.join(sorted(unexpected_pass))}")
     if expected:
         print(f"{len(expected)} expected failures: {' '.join(sorted(expected))}")
+    print(f"run time {time.monotonic() - start:.0f} s with {max(1, args.jobs)} jobs")
     print(f"{len(passed) + len(unexpected_pass)} passed, {len(failed)} failed")
     return 1 if failed else 0
 

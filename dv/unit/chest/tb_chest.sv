@@ -51,7 +51,7 @@ module tb_chest;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n && !srst && beat.valid && cw_last) last_cycles.push_back(cycle);
-    if (est_valid) begin
+    if (rst_n && est_valid) begin
       if ($fscanf(expected_file, "%h %h %h\n", exp_metric, exp_ns, exp_nb) != 3) begin
         $display("FAIL: estimate %0d has no expected value", checked);
         errors++;

@@ -125,7 +125,7 @@ module cpd_ctl_dec_stub
   logic [AXIS_DATA_W-1:0] rd_stage_r;
 
   always @(posedge i_clk) begin
-    if (i_rd_en) begin
+    if (i_rst_n && i_rd_en) begin
       if (!buf_busy[i_rd_buf] || !i_hold[i_rd_buf]) begin
         $display("ERROR: read of buffer %0d that is not held", i_rd_buf);
         errors++;
