@@ -94,3 +94,17 @@ test-top-init-seeds:
 	@test -s $(TOP_BUILD)/$@/beats_$(word 1,$(TOP_SEEDS)).txt
 	diff $(addprefix $(TOP_BUILD)/$@/beats_,$(addsuffix .txt,$(TOP_SEEDS))) | head -20; \
 	  cmp -s $(addprefix $(TOP_BUILD)/$@/beats_,$(addsuffix .txt,$(TOP_SEEDS)))
+
+# -----------------------------------------------------------------------------
+# Scenarios for the test plan's cover points
+# -----------------------------------------------------------------------------
+# Early stopping at every iteration count from 1 to 7, from three signal
+# levels at M=16
+TOP_COV_SCENARIOS := cov-early-stop-strong cov-early-stop-mid cov-early-stop-weak
+
+TOP_SCENARIOS += $(TOP_COV_SCENARIOS)
+TESTS         += $(addprefix test-top-,$(TOP_COV_SCENARIOS))
+
+.PHONY: $(addprefix test-top-,$(TOP_COV_SCENARIOS))
+
+$(foreach name,$(TOP_COV_SCENARIOS),$(eval $(call top_scenario,$(name))))

@@ -147,13 +147,17 @@ def main():
     out.append(f"{'design':<10} {lh:>6}/{lt:<6} {lp:5.1f}% {bh:>6}/{bt:<6} {bp:5.1f}%")
     out.append("")
 
-    # Cover points of the test plan live in dv/, those of the RTL are listed only
-    missed = []
+    # Cover points of the test plan live in dv/, those of the RTL are listed
+    # only. A point written in a unit bench and at the top level is hit when
+    # either copy is.
+    plan = {}
+    for (where, name), count in covers.items():
+        if where != "rtl":
+            plan[name] = plan.get(name, 0) + count
+    missed = sorted(name for name, count in plan.items() if count == 0)
     out.append(f"{'cover point':<40} {'hits':>8}  file")
-    for (where, name), count in sorted(covers.items()):
+    for (where, name), count in sorted(covers.items(), key=lambda i: (i[0][1], i[0][0])):
         out.append(f"{name:<40} {count:>8}  {where}")
-        if where != "rtl" and count == 0:
-            missed.append(name)
     out.append("")
 
     # Uncovered lines and branches, for closing the gaps
@@ -175,7 +179,7 @@ def main():
     if bp < args.min_branch:
         print(f"coverage: branches {bp:.1f}% below {args.min_branch:.0f}%")
         status = 1
-    if not any(where != "rtl" for where, _ in covers):
+    if not plan:
         print("coverage: no cover point of the test plan in the data")
         status = 1
     if missed:

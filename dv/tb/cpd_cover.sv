@@ -10,31 +10,31 @@ module cpd_cover
   // ---------------------------------------------------------------------------
   // Probes
   // ---------------------------------------------------------------------------
-  logic                                  clk;
-  logic                                  rst_n;
-  logic                                  srst;
-  logic             [FE_LANES-1:0]       fe_valid;
-  logic                                  tvalid;
-  logic                                  tready;
-  logic                                  tlast;
-  logic                                  tuser;
-  logic             [AXIS_DATA_W-1:0]    tdata;
-  logic                                  res_fire;
-  dec_result_t                           res;
-  logic                                  hdr_done;
-  logic                                  hdr_ok;
-  logic                                  hdr_corrected;
-  mode_t                                 hdr_mode;
-  logic                                  burst_done;
-  logic                                  drop;
-  logic             [CW_COUNT_W-1:0]     drop_cw_num;
-  hb_state_e        [HALF_BUFFERS-1:0]   hb_state;
-  burst_state_e                          burst_state;
-  logic                                  abandon;
-  logic                                  ends_early;
-  logic             [3:0]                seq_state;
-  logic             [3:0]                nco_done;
-  logic                                  lock;
+  logic                            clk;
+  logic                            rst_n;
+  logic                            srst;
+  logic         [    FE_LANES-1:0] fe_valid;
+  logic                            tvalid;
+  logic                            tready;
+  logic                            tlast;
+  logic                            tuser;
+  logic         [ AXIS_DATA_W-1:0] tdata;
+  logic                            res_fire;
+  dec_result_t                     res;
+  logic                            hdr_done;
+  logic                            hdr_ok;
+  logic                            hdr_corrected;
+  mode_t                           hdr_mode;
+  logic                            burst_done;
+  logic                            drop;
+  logic         [  CW_COUNT_W-1:0] drop_cw_num;
+  hb_state_e    [HALF_BUFFERS-1:0] hb_state;
+  burst_state_e                    burst_state;
+  logic                            abandon;
+  logic                            ends_early;
+  logic         [             3:0] seq_state;
+  logic         [             3:0] nco_done;
+  logic                            lock;
 
   assign clk           = cpd_tb_top.clk;
   assign rst_n         = cpd_tb_top.rst_n;
@@ -97,18 +97,30 @@ module cpd_cover
   // ---------------------------------------------------------------------------
   // Mode and rate of each decoded codeword
   // ---------------------------------------------------------------------------
-  cp_m16_r13: cover property (@(posedge clk) res_fire && res.m_code == M_16 && res.rate == RATE_1_3);
-  cp_m16_r12: cover property (@(posedge clk) res_fire && res.m_code == M_16 && res.rate == RATE_1_2);
-  cp_m16_r23: cover property (@(posedge clk) res_fire && res.m_code == M_16 && res.rate == RATE_2_3);
-  cp_m32_r13: cover property (@(posedge clk) res_fire && res.m_code == M_32 && res.rate == RATE_1_3);
-  cp_m32_r12: cover property (@(posedge clk) res_fire && res.m_code == M_32 && res.rate == RATE_1_2);
-  cp_m32_r23: cover property (@(posedge clk) res_fire && res.m_code == M_32 && res.rate == RATE_2_3);
-  cp_m64_r13: cover property (@(posedge clk) res_fire && res.m_code == M_64 && res.rate == RATE_1_3);
-  cp_m64_r12: cover property (@(posedge clk) res_fire && res.m_code == M_64 && res.rate == RATE_1_2);
-  cp_m64_r23: cover property (@(posedge clk) res_fire && res.m_code == M_64 && res.rate == RATE_2_3);
-  cp_m128_r13: cover property (@(posedge clk) res_fire && res.m_code == M_128 && res.rate == RATE_1_3);
-  cp_m128_r12: cover property (@(posedge clk) res_fire && res.m_code == M_128 && res.rate == RATE_1_2);
-  cp_m128_r23: cover property (@(posedge clk) res_fire && res.m_code == M_128 && res.rate == RATE_2_3);
+  cp_m16_r13 :
+  cover property (@(posedge clk) res_fire && res.m_code == M_16 && res.rate == RATE_1_3);
+  cp_m16_r12 :
+  cover property (@(posedge clk) res_fire && res.m_code == M_16 && res.rate == RATE_1_2);
+  cp_m16_r23 :
+  cover property (@(posedge clk) res_fire && res.m_code == M_16 && res.rate == RATE_2_3);
+  cp_m32_r13 :
+  cover property (@(posedge clk) res_fire && res.m_code == M_32 && res.rate == RATE_1_3);
+  cp_m32_r12 :
+  cover property (@(posedge clk) res_fire && res.m_code == M_32 && res.rate == RATE_1_2);
+  cp_m32_r23 :
+  cover property (@(posedge clk) res_fire && res.m_code == M_32 && res.rate == RATE_2_3);
+  cp_m64_r13 :
+  cover property (@(posedge clk) res_fire && res.m_code == M_64 && res.rate == RATE_1_3);
+  cp_m64_r12 :
+  cover property (@(posedge clk) res_fire && res.m_code == M_64 && res.rate == RATE_1_2);
+  cp_m64_r23 :
+  cover property (@(posedge clk) res_fire && res.m_code == M_64 && res.rate == RATE_2_3);
+  cp_m128_r13 :
+  cover property (@(posedge clk) res_fire && res.m_code == M_128 && res.rate == RATE_1_3);
+  cp_m128_r12 :
+  cover property (@(posedge clk) res_fire && res.m_code == M_128 && res.rate == RATE_1_2);
+  cp_m128_r23 :
+  cover property (@(posedge clk) res_fire && res.m_code == M_128 && res.rate == RATE_2_3);
 
   // ---------------------------------------------------------------------------
   // Mode change with no gap
@@ -132,8 +144,12 @@ module cpd_cover
       else if (since_done <= NoGapCycles) since_done <= since_done + 1;
       if (hdr_done && hdr_ok) begin
         if (last_valid && hdr_mode.m_code != last_m)
-          $display("COVER mode change %0d to %0d, %0d cycles after the previous burst", last_m,
-                   hdr_mode.m_code, since_done);
+          $display(
+              "COVER mode change %0d to %0d, %0d cycles after the previous burst",
+              last_m,
+              hdr_mode.m_code,
+              since_done
+          );
         last_m     <= hdr_mode.m_code;
         last_valid <= 1'b1;
       end
@@ -142,31 +158,40 @@ module cpd_cover
 
   assign no_gap = hdr_done && hdr_ok && last_valid && since_done <= NoGapCycles;
 
-  cp_change_128_16: cover property (@(posedge clk)
-    no_gap && last_m == M_128 && hdr_mode.m_code == M_16);
-  cp_change_16_128: cover property (@(posedge clk)
-    no_gap && last_m == M_16 && hdr_mode.m_code == M_128);
-  cp_change_64_16: cover property (@(posedge clk)
-    no_gap && last_m == M_64 && hdr_mode.m_code == M_16);
-  cp_change_16_64: cover property (@(posedge clk)
-    no_gap && last_m == M_16 && hdr_mode.m_code == M_64);
+  cp_change_128_16 :
+  cover property (@(posedge clk) no_gap && last_m == M_128 && hdr_mode.m_code == M_16);
+  cp_change_16_128 :
+  cover property (@(posedge clk) no_gap && last_m == M_16 && hdr_mode.m_code == M_128);
+  cp_change_64_16 :
+  cover property (@(posedge clk) no_gap && last_m == M_64 && hdr_mode.m_code == M_16);
+  cp_change_16_64 :
+  cover property (@(posedge clk) no_gap && last_m == M_16 && hdr_mode.m_code == M_64);
 
   // ---------------------------------------------------------------------------
   // Early stop at each iteration count
   // ---------------------------------------------------------------------------
-  cp_stop_1: cover property (@(posedge clk) res_fire && res.early_stop && res.iterations == 1);
-  cp_stop_2: cover property (@(posedge clk) res_fire && res.early_stop && res.iterations == 2);
-  cp_stop_3: cover property (@(posedge clk) res_fire && res.early_stop && res.iterations == 3);
-  cp_stop_4: cover property (@(posedge clk) res_fire && res.early_stop && res.iterations == 4);
-  cp_stop_5: cover property (@(posedge clk) res_fire && res.early_stop && res.iterations == 5);
-  cp_stop_6: cover property (@(posedge clk) res_fire && res.early_stop && res.iterations == 6);
-  cp_stop_7: cover property (@(posedge clk) res_fire && res.early_stop && res.iterations == 7);
+  cp_stop_1 :
+  cover property (@(posedge clk) res_fire && res.early_stop && res.iterations == 1);
+  cp_stop_2 :
+  cover property (@(posedge clk) res_fire && res.early_stop && res.iterations == 2);
+  cp_stop_3 :
+  cover property (@(posedge clk) res_fire && res.early_stop && res.iterations == 3);
+  cp_stop_4 :
+  cover property (@(posedge clk) res_fire && res.early_stop && res.iterations == 4);
+  cp_stop_5 :
+  cover property (@(posedge clk) res_fire && res.early_stop && res.iterations == 5);
+  cp_stop_6 :
+  cover property (@(posedge clk) res_fire && res.early_stop && res.iterations == 6);
+  cp_stop_7 :
+  cover property (@(posedge clk) res_fire && res.early_stop && res.iterations == 7);
 
   // ---------------------------------------------------------------------------
   // Header corrected and failed
   // ---------------------------------------------------------------------------
-  cp_hdr_corrected: cover property (@(posedge clk) hdr_done && hdr_ok && hdr_corrected);
-  cp_hdr_failed: cover property (@(posedge clk) hdr_done && !hdr_ok);
+  cp_hdr_corrected :
+  cover property (@(posedge clk) hdr_done && hdr_ok && hdr_corrected);
+  cp_hdr_failed :
+  cover property (@(posedge clk) hdr_done && !hdr_ok);
 
   // ---------------------------------------------------------------------------
   // Half-buffer state changes
@@ -192,20 +217,30 @@ module cpd_cover
     end
   end
 
-  cp_hb_free_filling: cover property (@(posedge clk) rst_n && |hb_free_filling);
-  cp_hb_filling_full: cover property (@(posedge clk) rst_n && |hb_filling_full);
-  cp_hb_filling_free: cover property (@(posedge clk) rst_n && |hb_filling_free);
-  cp_hb_full_decoding: cover property (@(posedge clk) rst_n && |hb_full_decoding);
-  cp_hb_decoding_free: cover property (@(posedge clk) rst_n && |hb_decoding_free);
-  cp_hb_decoding_filling: cover property (@(posedge clk) rst_n && |hb_decoding_filling);
+  cp_hb_free_filling :
+  cover property (@(posedge clk) rst_n && |hb_free_filling);
+  cp_hb_filling_full :
+  cover property (@(posedge clk) rst_n && |hb_filling_full);
+  cp_hb_filling_free :
+  cover property (@(posedge clk) rst_n && |hb_filling_free);
+  cp_hb_full_decoding :
+  cover property (@(posedge clk) rst_n && |hb_full_decoding);
+  cp_hb_decoding_free :
+  cover property (@(posedge clk) rst_n && |hb_decoding_free);
+  cp_hb_decoding_filling :
+  cover property (@(posedge clk) rst_n && |hb_decoding_filling);
 
   // ---------------------------------------------------------------------------
   // Drop of a whole burst and truncation in each field
   // ---------------------------------------------------------------------------
-  cp_drop_burst: cover property (@(posedge clk) rst_n && drop && drop_cw_num == '0);
-  cp_trunc_header: cover property (@(posedge clk) abandon && burst_state == BST_HEADER);
-  cp_trunc_pad: cover property (@(posedge clk) abandon && burst_state == BST_PAD);
-  cp_trunc_payload: cover property (@(posedge clk) ends_early);
+  cp_drop_burst :
+  cover property (@(posedge clk) rst_n && drop && drop_cw_num == '0);
+  cp_trunc_header :
+  cover property (@(posedge clk) abandon && burst_state == BST_HEADER);
+  cp_trunc_pad :
+  cover property (@(posedge clk) abandon && burst_state == BST_PAD);
+  cp_trunc_payload :
+  cover property (@(posedge clk) ends_early);
 
   // ---------------------------------------------------------------------------
   // Soft reset in each burst state and decode phase
@@ -217,33 +252,45 @@ module cpd_cover
 
   assign srst_start = rst_n && srst && !srst_last;
 
-  cp_srst_idle: cover property (@(posedge clk) srst_start && burst_state == BST_IDLE);
-  cp_srst_search: cover property (@(posedge clk) srst_start && burst_state == BST_SEARCH);
-  cp_srst_sync: cover property (@(posedge clk) srst_start && burst_state == BST_SYNC);
-  cp_srst_header: cover property (@(posedge clk) srst_start && burst_state == BST_HEADER);
-  cp_srst_pad: cover property (@(posedge clk) srst_start && burst_state == BST_PAD);
-  cp_srst_payload: cover property (@(posedge clk) srst_start && burst_state == BST_PAYLOAD);
-  cp_srst_dec_idle: cover property (@(posedge clk) srst_start && seq_state == 4'd0);
-  cp_srst_dec_inner: cover property (@(posedge clk)
-    srst_start && seq_state inside {4'd1, 4'd2});
-  cp_srst_dec_outer: cover property (@(posedge clk)
-    srst_start && seq_state inside {4'd3, 4'd4});
-  cp_srst_dec_crc: cover property (@(posedge clk) srst_start && seq_state inside {4'd5, 4'd6});
-  cp_srst_dec_result: cover property (@(posedge clk) srst_start && seq_state == 4'd7);
+  cp_srst_idle :
+  cover property (@(posedge clk) srst_start && burst_state == BST_IDLE);
+  cp_srst_search :
+  cover property (@(posedge clk) srst_start && burst_state == BST_SEARCH);
+  cp_srst_sync :
+  cover property (@(posedge clk) srst_start && burst_state == BST_SYNC);
+  cp_srst_header :
+  cover property (@(posedge clk) srst_start && burst_state == BST_HEADER);
+  cp_srst_pad :
+  cover property (@(posedge clk) srst_start && burst_state == BST_PAD);
+  cp_srst_payload :
+  cover property (@(posedge clk) srst_start && burst_state == BST_PAYLOAD);
+  cp_srst_dec_idle :
+  cover property (@(posedge clk) srst_start && seq_state == 4'd0);
+  cp_srst_dec_inner :
+  cover property (@(posedge clk) srst_start && seq_state inside {4'd1, 4'd2});
+  cp_srst_dec_outer :
+  cover property (@(posedge clk) srst_start && seq_state inside {4'd3, 4'd4});
+  cp_srst_dec_crc :
+  cover property (@(posedge clk) srst_start && seq_state inside {4'd5, 4'd6});
+  cp_srst_dec_result :
+  cover property (@(posedge clk) srst_start && seq_state == 4'd7);
 
   // ---------------------------------------------------------------------------
   // Event lanes and slips
   // ---------------------------------------------------------------------------
-  cp_lanes_full: cover property (@(posedge clk) rst_n && &fe_valid);
-  cp_slip_plus: cover property (@(posedge clk) rst_n && lock && nco_done == 4'd9);
-  cp_slip_minus: cover property (@(posedge clk) rst_n && lock && nco_done == 4'd7);
+  cp_lanes_full :
+  cover property (@(posedge clk) rst_n && &fe_valid);
+  cp_slip_plus :
+  cover property (@(posedge clk) rst_n && lock && nco_done == 4'd9);
+  cp_slip_minus :
+  cover property (@(posedge clk) rst_n && lock && nco_done == 4'd7);
 
   // ---------------------------------------------------------------------------
   // Backpressure length classes
   // ---------------------------------------------------------------------------
   // A stall is counted from the first cycle with o_axis_tvalid and no ready
   // up to the transfer that ends it.
-  int stall;
+  int   stall;
   logic stall_end;
 
   always @(posedge clk) begin
@@ -254,9 +301,13 @@ module cpd_cover
 
   assign stall_end = rst_n && tvalid && tready;
 
-  cp_stall_1_3: cover property (@(posedge clk) stall_end && stall inside {[1 : 3]});
-  cp_stall_4_63: cover property (@(posedge clk) stall_end && stall inside {[4 : 63]});
-  cp_stall_64_1023: cover property (@(posedge clk) stall_end && stall inside {[64 : 1023]});
-  cp_stall_1024: cover property (@(posedge clk) stall_end && stall >= 1024);
+  cp_stall_1_3 :
+  cover property (@(posedge clk) stall_end && stall inside {[1 : 3]});
+  cp_stall_4_63 :
+  cover property (@(posedge clk) stall_end && stall inside {[4 : 63]});
+  cp_stall_64_1023 :
+  cover property (@(posedge clk) stall_end && stall inside {[64 : 1023]});
+  cp_stall_1024 :
+  cover property (@(posedge clk) stall_end && stall >= 1024);
 
 endmodule

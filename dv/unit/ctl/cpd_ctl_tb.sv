@@ -583,4 +583,27 @@ module cpd_ctl_tb
     $fatal(1, "FAIL: timeout");
   end
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  logic srst_last;
+  logic srst_start;
+
+  always @(posedge clk) srst_last <= srst;
+
+  assign srst_start = rst_n && srst && !srst_last;
+
+  cp_srst_idle :
+  cover property (@(posedge clk) srst_start && u_dut.u_burst.state_r == cpd_ctl_pkg::BST_IDLE);
+  cp_srst_search :
+  cover property (@(posedge clk) srst_start && u_dut.u_burst.state_r == cpd_ctl_pkg::BST_SEARCH);
+  cp_srst_sync :
+  cover property (@(posedge clk) srst_start && u_dut.u_burst.state_r == cpd_ctl_pkg::BST_SYNC);
+  cp_srst_header :
+  cover property (@(posedge clk) srst_start && u_dut.u_burst.state_r == cpd_ctl_pkg::BST_HEADER);
+  cp_srst_pad :
+  cover property (@(posedge clk) srst_start && u_dut.u_burst.state_r == cpd_ctl_pkg::BST_PAD);
+  cp_srst_payload :
+  cover property (@(posedge clk) srst_start && u_dut.u_burst.state_r == cpd_ctl_pkg::BST_PAYLOAD);
+
 endmodule
