@@ -18,4 +18,5 @@ Cannes-SCPPM Datasheet
    spec/decoder
    spec/control
    interface
+   verification
    design_review

@@ -6,8 +6,11 @@ TOP_BUILD    := $(BUILD_DIR)/top
 TOP_CASES    := dv/tests/cases
 TOP_TB_FILES := dv/tb/cpd_fe_bfm.sv dv/tb/cpd_axil_master.sv dv/tb/cpd_axis_sink.sv \
                 dv/tb/cpd_scoreboard.sv dv/tb/cpd_cover.sv dv/tb/cpd_tb_top.sv
+# Verilator makes as many compile units as compile jobs by default, and gcc
+# takes far longer over three units of this size than over twelve smaller ones.
 TOP_VFLAGS   := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint \
-                -Wno-style --top-module cpd_tb_top -CFLAGS -O2 -j $(SIM_JOBS) $(SIM_VFLAGS)
+                -Wno-style --top-module cpd_tb_top -CFLAGS -O2 -j $(SIM_JOBS) \
+                --output-groups 12 $(SIM_VFLAGS)
 TOP_MODEL    := PYTHONPATH=dv/model $(PYTHON) -m cpd_model.top
 
 # -----------------------------------------------------------------------------
@@ -76,7 +79,9 @@ TOP_SEEDS_CASE := m16-forced
 TOP_SEEDS      := 11 23
 
 TESTS       += test-top-init-seeds
-TESTS_FIRST += test-top-acceptance1
+# The long scenario and one scenario of each other build start first, so that
+# the three simulators compile while the unit tests run.
+TESTS_FIRST += test-top-acceptance1 test-top-maxm64-modes test-top-noacq-forced
 
 .PHONY: test-top-init-seeds
 
