@@ -104,8 +104,11 @@ test-top-init-seeds:
 # Scenarios for the test plan's cover points
 # -----------------------------------------------------------------------------
 # Early stopping at every iteration count from 1 to 7, from three signal
-# levels at M=16
-TOP_COV_SCENARIOS := cov-early-stop-strong cov-early-stop-mid cov-early-stop-weak
+# levels at M=16, and a soft reset in the header, the pad and the inner and
+# outer phases of a decode
+TOP_COV_SCENARIOS := cov-early-stop-strong cov-early-stop-mid cov-early-stop-weak \
+                     cov-soft-reset-header cov-soft-reset-pad cov-soft-reset-inner \
+                     cov-soft-reset-outer
 
 TOP_SCENARIOS += $(TOP_COV_SCENARIOS)
 TESTS         += $(addprefix test-top-,$(TOP_COV_SCENARIOS))
