@@ -61,7 +61,30 @@ a line with its reason. They cover only code that cannot run in simulation,
 such as constant functions evaluated during elaboration. No unit is excluded
 whole.
 
-COVERAGE_FIGURES
+The figures below were measured with ``make coverage`` over the unit
+tests alone (every unit target of ``make test``, with test-outer and test-dec
+aborted by the known failure of the interleaver assertions). The top-level
+scenarios had not yet run, so rtl/dec and rtl/top have no figures and the
+outer unit is measured from test-pi-perm only. The target's own check covers
+the whole set.
+
+========= ============== ============== ============== ==============
+Unit      Lines hit      Lines          Branches hit   Branches
+========= ============== ============== ============== ==============
+acq       199 of 199     100.0%         106 of 110     96.4%
+chest     38 of 40       95.0%          51 of 52       98.1%
+common    4 of 4         100.0%         18 of 18       100.0%
+ctl       194 of 202     96.0%          142 of 146     97.3%
+cwbuf     111 of 115     96.5%          118 of 118     100.0%
+ingest    100 of 100     100.0%         60 of 60       100.0%
+inner     259 of 263     98.5%          99 of 102      97.1%
+outer     53 of 55       96.4%          16 of 16       100.0%
+track     173 of 173     100.0%         107 of 108     99.1%
+Total     1131 of 1151   98.3%          717 of 730     98.2%
+========= ============== ============== ============== ==============
+
+Verilator counts a line once per statement block, so the line totals are
+those of its blocks rather than of the source files.
 
 Cover points
 ------------
@@ -73,7 +96,39 @@ written at the end of that testbench. A point with a copy in both places is
 hit when either copy is. The points and the tests that hit them are listed in
 the following table.
 
-COVER_TABLE
+=========================== ================================================ ================================
+Cover points                Condition                                        Scenario meant to hit it
+=========================== ================================================ ================================
+cp_m16_r13 to cp_m128_r23   A decoder result at each of the 12 pairs of M    test-top-modes-m16 to
+                            and rate                                         test-top-modes-m128
+cp_change_128_16,           A header of a new M decoded within 1,700 cycles  test-top-mode-change-128-16,
+cp_change_16_128,           of the end of the previous burst, for the four   -16-128, -64-16, -16-64
+cp_change_64_16,            changes the design review names
+cp_change_16_64
+cp_stop_1 to cp_stop_7      A result that stopped early after 1 to 7         test-top-cov-early-stop-strong,
+                            iterations                                       -mid, -weak
+cp_hdr_corrected,           A header decoded with a corrected bit, and one   test-top-header-mode
+cp_hdr_failed               that failed
+cp_hb_free_filling and the  Each change of a half-buffer state: free to      test-top-buffers-full,
+five other changes          filling, filling to full, filling to free, full  test-top-truncated-no-gap
+                            to decoding, decoding to free, decoding to
+                            filling
+cp_drop_burst               A drop from the first codeword of a burst        test-top-buffers-full
+cp_trunc_header,            A burst abandoned in its header or pad, and one  test-top-truncated-long-gap,
+cp_trunc_pad,               ended early in its payload                       -short-gap, -no-gap
+cp_trunc_payload
+cp_srst_idle to             The first cycle of a soft reset in each burst    test-top-soft-reset,
+cp_srst_payload             state (top level and cpd_ctl testbench)          test-top-cov-soft-reset-header,
+                                                                             -pad, test-ctl-srst
+cp_srst_dec_idle to         The first cycle of a soft reset in each phase    test-top-cov-soft-reset-inner,
+cp_srst_dec_result          of cpd_seq (idle, inner, outer, CRC, result)     -outer, test-top-soft-reset
+cp_lanes_full               All 8 event lanes valid in one cycle             test-top-lanes-full
+cp_slip_plus,               9 and 7 slots completed in one cycle while       test-top-ppm-slip-plus,
+cp_slip_minus               locked                                           test-top-ppm-slip-minus
+cp_stall_1_3 to             A stall of o_axis_tvalid without ready of 1 to   test-top-acceptance1,
+cp_stall_1024               3, 4 to 63, 64 to 1,023 and 1,024 or more        test-top-buffers-full
+                            cycles, ended by a transfer
+=========================== ================================================ ================================
 
 Continuous integration
 ----------------------

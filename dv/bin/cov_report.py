@@ -93,6 +93,14 @@ def main():
     subprocess.run(["verilator_coverage", "--write", args.merged] + files, check=True,
                    stdout=subprocess.DEVNULL)
 
+    # Tests that hit each cover point, from the names of the data files
+    hit_by = {}
+    for path in files:
+        test = os.path.basename(path).split(".")[0]
+        for point in read_points(path):
+            if point.get("t") == "user" and point["count"] > 0:
+                hit_by.setdefault(point.get("o", ""), set()).add(test)
+
     rules = read_exclusions(args.exclusions)
     root = os.getcwd()
     lines = {}
@@ -155,9 +163,10 @@ def main():
         if where != "rtl":
             plan[name] = plan.get(name, 0) + count
     missed = sorted(name for name, count in plan.items() if count == 0)
-    out.append(f"{'cover point':<40} {'hits':>8}  file")
+    out.append(f"{'cover point':<24} {'hits':>8}  {'file':<28} first tests that hit it")
     for (where, name), count in sorted(covers.items(), key=lambda i: (i[0][1], i[0][0])):
-        out.append(f"{name:<40} {count:>8}  {where}")
+        tests = " ".join(sorted(hit_by.get(name, set()))[:3])
+        out.append(f"{name:<24} {count:>8}  {where:<28} {tests}")
     out.append("")
 
     # Uncovered lines and branches, for closing the gaps
