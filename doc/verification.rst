@@ -140,4 +140,18 @@ and one scenario of each top-level build first, so that the three top-level
 simulators are compiled while the unit tests run. Each top-level simulator is
 built once per run under a lock, and every scenario of that build uses it.
 
-CI_TIMES
+The test runner prints the time of every target and the run time of the
+whole set. The unit targets were timed on a shared machine with a load
+average of 34 to 41 on 8 cores, so the times below are upper bounds. They
+include the simulator builds.
+
+=============================================== ========== ========
+Targets                                         Test jobs  Time
+=============================================== ========== ========
+rxfront, ctl, ram and buffer units (35 targets) 2          374 s
+inner, outer, interleaver and tracking (8)      2          754 s
+acquisition (20 targets)                        1          261 s
+=============================================== ========== ========
+
+The top-level simulator did not finish compiling within an hour at that
+load, so no top-level time was measured.
