@@ -1,0 +1,157 @@
+.. ============================================================================
+.. verification.rst : simulation, coverage and continuous integration
+.. ============================================================================
+
+Verification
+============
+
+The block is verified in Verilator against the bit-true Python model. Unit
+testbenches check one unit at a time, and the top-level testbench
+(cpd_tb_top) plays Poisson photon streams into cpd_top and compares every
+output record with the model. Every simulator is built once with random
+initial state and coverage counters, so that the same runs give the test
+results and the coverage figures.
+
+Simulation builds
+-----------------
+
+The flags common to every simulator are set once in the Makefile and used by
+every make fragment. They are listed in the following table.
+
+=================================== ==========================================
+Flag                                Effect
+=================================== ==========================================
+``--x-assign unique``               Every X assignment takes a random value
+``--x-initial unique``              Every flop and RAM word starts random
+``--coverage-line``                 Line and branch counters in every module
+``--coverage-user``                 Counters of every cover property
+``-j 3`` (``SIM_JOBS``)             Compile jobs of one simulator build
+=================================== ==========================================
+
+Every run goes through ``dv/bin/simrun``. It draws a fixed seed from the test
+target name (the CRC of the name), prints it as ``simrun: <test> seed <n>``,
+and adds ``+verilator+seed+<n>``, ``+verilator+rand+reset+2`` and a coverage
+data file of its own under ``build/coverage/data``. Runs of one test get the
+same seed. ``SIM_SEED`` overrides the seed to repeat a run from another
+initial state.
+
+The scenario test-top-init-seeds runs the case m16-forced twice, from the
+initial-state seeds 11 and 23, logs every accepted output beat, and requires
+both logs to match beat for beat. An output that depends on the power-up
+contents of a flop or RAM shows up there as a difference.
+
+A synchronous reset defines the flops only from the first clock edge on.
+The top-level and count-buffer testbenches therefore hold assertions off
+until that first edge has passed, and every later cycle is checked.
+
+Coverage
+--------
+
+``make test`` clears ``build/coverage/data`` and fills it with one data file
+per simulator run. ``make coverage`` merges the files with
+verilator_coverage, counts the lines and branches of every file under rtl/,
+and reports them per unit (the rtl/ folder of each file). A line or branch
+counts as hit when any run hit it, in any build. The target fails when the
+design as a whole is below 90% of its lines or of its branches, or when a
+cover point of the test plan was never hit. The full report, with every
+missed line and branch, is written to ``build/coverage/report.txt``.
+
+Exclusions are listed in ``dv/coverage_exclusions.txt``, one range of lines
+a line with its reason. They cover only code that cannot run in simulation,
+such as constant functions evaluated during elaboration. No unit is excluded
+whole.
+
+The figures below were measured with ``make coverage`` over the unit
+tests alone (every unit target of ``make test``, with test-outer and test-dec
+aborted by the known failure of the interleaver assertions). The top-level
+scenarios had not yet run, so rtl/dec and rtl/top have no figures and the
+outer unit is measured from test-pi-perm only. The target's own check covers
+the whole set.
+
+========= ============== ============== ============== ==============
+Unit      Lines hit      Lines          Branches hit   Branches
+========= ============== ============== ============== ==============
+acq       199 of 199     100.0%         106 of 110     96.4%
+chest     38 of 40       95.0%          51 of 52       98.1%
+common    4 of 4         100.0%         18 of 18       100.0%
+ctl       194 of 202     96.0%          142 of 146     97.3%
+cwbuf     111 of 115     96.5%          118 of 118     100.0%
+ingest    100 of 100     100.0%         60 of 60       100.0%
+inner     259 of 263     98.5%          99 of 102      97.1%
+outer     53 of 55       96.4%          16 of 16       100.0%
+track     173 of 173     100.0%         107 of 108     99.1%
+Total     1131 of 1151   98.3%          717 of 730     98.2%
+========= ============== ============== ============== ==============
+
+Verilator counts a line once per statement block, so the line totals are
+those of its blocks rather than of the source files.
+
+Cover points
+------------
+
+The cover points of the test plan are cover properties in dv/tb/cpd_cover.sv,
+which cpd_tb_top instantiates once and which reaches into cpd_top by
+hierarchical reference. Points that only a unit testbench reaches are
+written at the end of that testbench. A point with a copy in both places is
+hit when either copy is. The points and the tests that hit them are listed in
+the following table.
+
+=========================== ================================================ ================================
+Cover points                Condition                                        Scenario meant to hit it
+=========================== ================================================ ================================
+cp_m16_r13 to cp_m128_r23   A decoder result at each of the 12 pairs of M    test-top-modes-m16 to
+                            and rate                                         test-top-modes-m128
+cp_change_128_16,           A header of a new M decoded within 1,700 cycles  test-top-mode-change-128-16,
+cp_change_16_128,           of the end of the previous burst, for the four   -16-128, -64-16, -16-64
+cp_change_64_16,            changes the design review names
+cp_change_16_64
+cp_stop_1 to cp_stop_7      A result that stopped early after 1 to 7         test-top-cov-early-stop-strong,
+                            iterations                                       -mid, -weak
+cp_hdr_corrected,           A header decoded with a corrected bit, and one   test-top-header-mode
+cp_hdr_failed               that failed
+cp_hb_free_filling and the  Each change of a half-buffer state: free to      test-top-buffers-full,
+five other changes          filling, filling to full, filling to free, full  test-top-truncated-no-gap
+                            to decoding, decoding to free, decoding to
+                            filling
+cp_drop_burst               A drop from the first codeword of a burst        test-top-buffers-full
+cp_trunc_header,            A burst abandoned in its header or pad, and one  test-top-truncated-long-gap,
+cp_trunc_pad,               ended early in its payload                       -short-gap, -no-gap
+cp_trunc_payload
+cp_srst_idle to             The first cycle of a soft reset in each burst    test-top-soft-reset,
+cp_srst_payload             state (top level and cpd_ctl testbench)          test-top-cov-soft-reset-header,
+                                                                             -pad, test-ctl-srst
+cp_srst_dec_idle to         The first cycle of a soft reset in each phase    test-top-cov-soft-reset-inner,
+cp_srst_dec_result          of cpd_seq (idle, inner, outer, CRC, result)     -outer, test-top-soft-reset
+cp_lanes_full               All 8 event lanes valid in one cycle             test-top-lanes-full
+cp_slip_plus,               9 and 7 slots completed in one cycle while       test-top-ppm-slip-plus,
+cp_slip_minus               locked                                           test-top-ppm-slip-minus
+cp_stall_1_3 to             A stall of o_axis_tvalid without ready of 1 to   test-top-acceptance1,
+cp_stall_1024               3, 4 to 63, 64 to 1,023 and 1,024 or more        test-top-buffers-full
+                            cycles, ended by a transfer
+=========================== ================================================ ================================
+
+Continuous integration
+----------------------
+
+``bash .ci/run`` installs the packages it uses, then runs the make targets
+lint, test, coverage, elab, formal and mutants, and ends with the line
+``N passed, N failed``. The test runner starts the long acceptance scenario
+and one scenario of each top-level build first, so that the three top-level
+simulators are compiled while the unit tests run. Each top-level simulator is
+built once per run under a lock, and every scenario of that build uses it.
+
+The test runner prints the time of every target and the run time of the
+whole set. The unit targets were timed on a shared machine with a load
+average of 34 to 41 on 8 cores, so the times below are upper bounds. They
+include the simulator builds.
+
+=============================================== ========== ========
+Targets                                         Test jobs  Time
+=============================================== ========== ========
+rxfront, ctl, ram and buffer units (35 targets) 2          374 s
+inner, outer, interleaver and tracking (8)      2          754 s
+acquisition (20 targets)                        1          261 s
+=============================================== ========== ========
+
+The top-level simulator did not finish compiling within an hour at that
+load, so no top-level time was measured.
