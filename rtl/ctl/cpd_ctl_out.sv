@@ -261,31 +261,33 @@ module cpd_ctl_out
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Single-expression properties, also proved by make formal
   a_tvalid_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_axis_tvalid && !i_axis_tready) |=> o_axis_tvalid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+      o_axis_tvalid && !i_axis_tready
+  ) || o_axis_tvalid);
   a_payload_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_axis_tvalid && !i_axis_tready) |=> ($stable(
-      o_axis_tdata
-  ) && $stable(
-      o_axis_tlast
-  ) && $stable(
-      o_axis_tuser
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+      o_axis_tvalid && !i_axis_tready
+  ) || ({o_axis_tdata, o_axis_tlast, o_axis_tuser} == $past(
+      {o_axis_tdata, o_axis_tlast, o_axis_tuser}
   )));
   a_fifo_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (fifo_level_r + inflight) <= OUT_LEVEL_W'(OUT_FIFO_DEPTH));
   a_result_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    start_cw |-> ((i_res.burst_num == i_head.rec.burst_num) && (i_res.cw_num == i_head.rec.cw_num)));
+    !start_cw || ((i_res.burst_num == i_head.rec.burst_num)
+                  && (i_res.cw_num == i_head.rec.cw_num)));
   a_hold_before_release :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) release_r |-> hold_r[release_idx_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !release_r || hold_r[release_idx_r]);
   a_buffer_free_at_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_cw |-> !hold_r[i_res.dbuf]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !start_cw || !hold_r[i_res.dbuf]);
   a_rd_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_en |-> (rd_addr_r < DATA_BEATS_2_3));
+    !o_rd_en || (rd_addr_r < DATA_BEATS_2_3));
+  a_no_start_in_srst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_srst && start));
 `endif
 
 endmodule

@@ -124,22 +124,24 @@ module cpd_ctl_queue
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Single-expression properties, also proved by make formal
   a_no_overrun :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
     (level_r + QUEUE_LEVEL_W'(push_cw) + QUEUE_LEVEL_W'(push_event))
       <= QUEUE_LEVEL_W'(QUEUE_DEPTH));
   a_no_underrun :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_head_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_pop || o_head_valid);
   a_cw_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cw_level_r <= level_r);
   a_pointers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (QUEUE_PTR_W'(wr_ptr_r - rd_ptr_r) == level_r[QUEUE_PTR_W-1:0]));
   a_head_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
-    (o_head_valid && !i_pop) |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) !$past(
+      o_head_valid && !i_pop && i_rst_n && !i_srst
+  ) || (o_head == $past(
       o_head
-  ));
+  )));
 `endif
 
 endmodule

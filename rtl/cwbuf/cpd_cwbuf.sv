@@ -232,22 +232,27 @@ module cpd_cwbuf
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Single-expression properties, also proved by make formal. A write
+  // decided in the cycle before a release still lands, so a write may also
+  // hit a half that was FILLING one cycle earlier.
   for (genvar hb = 0; hb < HALF_BUFFERS; hb++) begin : g_own
-    // A write decided in the cycle before a release still lands
     a_write_owner :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
-      (|ram_wr_sel[hb]) |-> (o_hb_state[hb] == HB_FILLING || $past(
+      !(|ram_wr_sel[hb]) || (o_hb_state[hb] == HB_FILLING) || ($past(
         o_hb_state[hb]
     ) == HB_FILLING));
     a_read_owner :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
-      (|ram_rd_en[hb]) |-> (o_hb_state[hb] == HB_DECODING));
+      !(|ram_rd_en[hb]) || (o_hb_state[hb] == HB_DECODING));
     a_one_user :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (ram_wr_sel[hb] & ram_rd_en[hb]) == '0);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (ram_wr_sel[hb] & ram_rd_en[hb]) == '0);
+    a_fill_decode_apart :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+      !((|ram_wr_sel[hb]) && (rd_hb == HB_W'(hb) || (rd_two && rd_hb + 1'b1 == HB_W'(hb)))
+        && (o_hb_state[hb] == HB_DECODING)));
   end
   a_no_desc_in_reset :
-  assert property (@(posedge i_clk) i_srst |-> !o_desc_valid);
+  assert property (@(posedge i_clk) !i_srst || !o_desc_valid);
 `endif
 
 endmodule

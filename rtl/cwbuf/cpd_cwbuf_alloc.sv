@@ -181,12 +181,72 @@ module cpd_cwbuf_alloc
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Single-expression properties, also proved by make formal. From the
+  // oldest codeword on, the ring holds DECODING, FULL, FILLING and FREE
+  // halves in that order, with the take and claim pointers at the borders.
+  logic [2:0] decoding_count;
+  logic [2:0] full_count;
+  logic [2:0] filling_count;
+  logic       ring_ok;
+  logic       pairs_ok;
+
+  always_comb begin
+    decoding_count = '0;
+    full_count     = '0;
+    filling_count  = '0;
+    for (int hb = 0; hb < HALF_BUFFERS; hb++) begin
+      decoding_count = decoding_count + 3'(state_r[hb] == HB_DECODING);
+      full_count     = full_count + 3'(state_r[hb] == HB_FULL);
+      filling_count  = filling_count + 3'(state_r[hb] == HB_FILLING);
+    end
+  end
+
+  always_comb begin
+    ring_ok  = 1'b1;
+    pairs_ok = 1'b1;
+    for (int k = 0; k < HALF_BUFFERS; k++) begin
+      hb_state_e expected;
+      logic [HB_W-1:0] hb;
+      hb = free_ptr_r + HB_W'(k);
+      if (3'(k) < decoding_count) expected = HB_DECODING;
+      else if (3'(k) < decoding_count + full_count) expected = HB_FULL;
+      else if (3'(k) < decoding_count + full_count + filling_count) expected = HB_FILLING;
+      else expected = HB_FREE;
+      if (state_r[hb] != expected) ring_ok = 1'b0;
+      if (two_r[hb] && (state_r[hb] == HB_FULL || state_r[hb] == HB_DECODING)
+          && (state_r[hb+1'b1] != state_r[hb])) begin
+        pairs_ok = 1'b0;
+      end
+    end
+  end
+
+  a_ring_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) ring_ok);
+  a_take_pointer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+    desc_ptr_r == free_ptr_r + HB_W'(decoding_count));
+  a_claim_pointer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+    alloc_ptr_r == free_ptr_r + HB_W'(decoding_count + full_count + filling_count));
+  a_pairs_together :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) pairs_ok);
+  a_full_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+    (full_count == '0) || o_desc_valid);
   a_free_decoding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
-    i_hb_free |-> (state_r[free_ptr_r] == HB_DECODING));
+    !i_hb_free || (state_r[free_ptr_r] == HB_DECODING));
   a_release_filling :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
-    i_release |-> (state_r[i_release_hb] == HB_FILLING));
+    !i_release || (state_r[i_release_hb] == HB_FILLING));
+  a_claim_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+    !(i_claim && o_claim_ok) || (state_r[alloc_ptr_r] == HB_FREE || freeing[alloc_ptr_r]));
+  a_read_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+    (decoding_count == '0) || ((o_rd_hb == free_ptr_r) && (o_rd_two == two_r[free_ptr_r])));
+
+`ifndef FORMAL
   a_done_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
     i_done |-> !(pend_r && !i_est_valid));
@@ -204,9 +264,7 @@ module cpd_cwbuf_alloc
   ) && !$isunknown(
       i_hb_free
   ));
-  a_claim_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
-    (i_claim && o_claim_ok) |-> (state_r[alloc_ptr_r] == HB_FREE || freeing[alloc_ptr_r]));
+`endif
 `endif
 
 endmodule

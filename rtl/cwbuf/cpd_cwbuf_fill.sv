@@ -292,15 +292,26 @@ module cpd_cwbuf_fill
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Single-expression properties, also proved by make formal. The second
+  // half is claimed only by a codeword that holds the half before it.
+  a_second_claim_own :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+    !(o_claim && !cw_first) || (two_r && live_r && (i_claim_hb == first_hb_r + 1'b1)));
+  a_write_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) !write_beat || live_now);
+  a_release_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+    !(o_release && o_claim && i_claim_ok));
+  a_write_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+    !o_wr_en || (int'(o_wr_addr) < HALF_DEPTH));
+
+`ifndef FORMAL
+  // Input contract of cpd_ingest, not checked by the formal harness
   a_symbol_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
     (payload && cw_first) |-> i_beat.sym_first);
-  a_release_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
-    o_release |-> !(o_claim && i_claim_ok));
-  a_write_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
-    o_wr_en |-> (int'(o_wr_addr) < HALF_DEPTH));
+`endif
 `endif
 
 endmodule

@@ -166,9 +166,12 @@ module cpd_cwbuf_hdr
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_done_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hdr_done |=> !o_hdr_done);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(o_hdr_done) || !o_hdr_done);
+
+`ifndef FORMAL
   a_known_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hdr_done |-> !$isunknown(o_hdr_ok));
+`endif
 `endif
 
 endmodule

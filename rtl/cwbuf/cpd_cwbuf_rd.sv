@@ -98,11 +98,14 @@ module cpd_cwbuf_rd
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+`ifndef FORMAL
+  // Input contract of cpd_inner, not checked by the formal harness
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_check
     a_addr_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
       i_cb_rd_en[engine] |-> (int'(i_cb_rd_addr[engine]) < (i_rd_two ? 2 : 1) * HALF_DEPTH));
   end
+`endif
 `endif
 
 endmodule

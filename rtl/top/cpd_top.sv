@@ -575,4 +575,65 @@ module cpd_top
   logic unused_status;
   assign unused_status = ^{inner_busy, outer_busy, crc_busy};
 
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // Ports in reset
+  a_rst_ports_idle :
+  assert property (@(posedge i_clk)
+    i_rst_n || !(o_axil_awready || o_axil_wready || o_axil_arready || o_axil_bvalid
+                 || o_axil_rvalid || o_axis_tvalid));
+
+  // Events presented in either reset are never counted
+  a_fe_ignored_in_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !($past(
+      srst, 2
+  ) || !$past(
+      i_rst_n, 2
+  )) || (evt_count == '0 && win_err_count == '0));
+
+  // Soft reset: no codeword taken and no record started
+  a_no_take_in_srst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(srst && desc_valid && desc_ready));
+  a_no_record_in_srst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(srst && (res_ready || u_ctl.u_out.o_pop)));
+
+  // AXI4-Stream held under backpressure
+  a_axis_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_axis_tvalid && !i_axis_tready) |=> (o_axis_tvalid || !i_rst_n));
+  a_axis_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_axis_tvalid && !i_axis_tready) |=> (!i_rst_n || ($stable(
+      o_axis_tdata
+  ) && $stable(
+      o_axis_tlast
+  ) && $stable(
+      o_axis_tuser
+  ))));
+
+  // AXI4-Lite responses held under backpressure
+  a_axil_b_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_axil_bvalid && !i_axil_bready) |=> (!i_rst_n || (o_axil_bvalid && $stable(
+      o_axil_bresp
+  ))));
+  a_axil_r_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_axil_rvalid && !i_axil_rready) |=> (!i_rst_n || (o_axil_rvalid && $stable(
+      o_axil_rdata
+  ) && $stable(
+      o_axil_rresp
+  ))));
+
+  // Ready outputs never wait on the valid inputs
+  a_awready_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_axil_awready && !i_axil_awvalid) |=> (!i_rst_n || o_axil_awready));
+  a_arready_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_axil_arready && !i_axil_arvalid) |=> (!i_rst_n || o_axil_arready));
+`endif
+
 endmodule
