@@ -241,4 +241,149 @@ module cpd_ctl_order_formal
   a_no_stray_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(beat && !axis_tuser) || in_codeword_r);
 
+  // ---------------------------------------------------------------------------
+  // Helper invariants
+  // ---------------------------------------------------------------------------
+  // The beats in the read pipeline and the beat FIFO, oldest first, and the
+  // codeword entries of the record queue carry consecutive tags, and the
+  // beats form whole records with the reads still to be issued. Each is
+  // proved with the rest.
+  localparam int PATH = OUT_FIFO_DEPTH + DB_RD_LAT;
+
+  out_beat_t [PATH-1:0] path_beat;
+  logic      [PATH-1:0] path_valid;
+  logic                 path_ok;
+  logic                 queue_ok;
+  logic      [     2:0] path_codewords;
+
+  always_comb begin
+    for (int i = 0; i < OUT_FIFO_DEPTH; i++) begin
+      path_beat[i]  = u_out.fifo_r[u_out.fifo_rd_r+OUT_FIFO_PTR_W'(i)];
+      path_valid[i] = (i < int'(u_out.fifo_level_r));
+    end
+    for (int i = 0; i < DB_RD_LAT; i++) begin
+      path_beat[OUT_FIFO_DEPTH+i]  = u_out.pipe_beat_r[DB_RD_LAT-1-i];
+      path_valid[OUT_FIFO_DEPTH+i] = u_out.pipe_valid_r[DB_RD_LAT-1-i];
+    end
+  end
+
+  always_comb begin
+    logic                       in_record;
+    logic                       codeword;
+    logic         [  TAG_W-1:0] tag;
+    logic         [        2:0] seen;
+    status_beat_t               beat_status;
+    logic         [DB_ADDR_W:0] count;
+    logic         [DB_ADDR_W:0] length;
+    logic         [  DBUFS-1:0] ended;
+    path_ok   = 1'b1;
+    in_record = in_record_r;
+    codeword  = in_codeword_r;
+    tag       = expect_tag;
+    seen      = '0;
+    count     = data_beats_r;
+    ended     = '0;
+    if (u_out.release_r) ended[u_out.release_idx_r] = 1'b1;
+    length = data_expect_r;
+    for (int i = 0; i < PATH; i++) begin
+      beat_status = status_beat_t'(path_beat[i].data);
+      if (path_valid[i]) begin
+        if (path_beat[i].user == in_record) path_ok = 1'b0;
+        if (path_beat[i].user) begin
+          codeword = beat_status.rec_type == REC_CODEWORD;
+          count    = '0;
+          unique case (beat_status.rate)
+            RATE_1_3: length = (DB_ADDR_W + 1)'(DATA_BEATS_1_3);
+            RATE_1_2: length = (DB_ADDR_W + 1)'(DATA_BEATS_1_2);
+            default:  length = (DB_ADDR_W + 1)'(DATA_BEATS_2_3);
+          endcase
+          if (path_beat[i].last == codeword) path_ok = 1'b0;
+          if (path_beat[i].release_buf) path_ok = 1'b0;
+          if (codeword) begin
+            if (resume_r && (seen == old_r)) tag = resume_tag_r;
+            if (beat_status.cw_num != tag) path_ok = 1'b0;
+            tag  = tag + 1'b1;
+            seen = seen + 1'b1;
+          end
+        end else begin
+          if (!codeword || (count >= length)) path_ok = 1'b0;
+          if (!u_out.hold_r[path_beat[i].buf_idx]) path_ok = 1'b0;
+          if (path_beat[i].release_buf != path_beat[i].last) path_ok = 1'b0;
+          if (ended[path_beat[i].buf_idx]) path_ok = 1'b0;
+          if (path_beat[i].last) ended[path_beat[i].buf_idx] = 1'b1;
+          if (path_beat[i].last != (count + 1'b1 == length)) path_ok = 1'b0;
+          count = count + 1'b1;
+        end
+        in_record = !path_beat[i].last;
+      end
+    end
+    path_codewords = seen;
+    if (u_out.data_active_r != (in_record && codeword)) path_ok = 1'b0;
+    if (u_out.data_active_r && ((u_out.rd_final_r + 1'b1 != DB_ADDR_W'(length))
+                                || (count + (DB_ADDR_W + 1)'(u_out.rd_final_r - u_out.rd_addr_r) + 1'b1
+                                    != length))) begin
+      path_ok = 1'b0;
+    end
+    if (in_record && codeword && (count >= length)) path_ok = 1'b0;
+    if (in_record_r && in_codeword_r
+        && !(data_expect_r inside {(DB_ADDR_W + 1)'(DATA_BEATS_1_3), (DB_ADDR_W + 1)'(DATA_BEATS_1_2),
+                                   (DB_ADDR_W + 1)'(DATA_BEATS_2_3)})) begin
+      path_ok = 1'b0;
+    end
+    if (in_record_r && !in_codeword_r) path_ok = 1'b0;
+    if (u_out.data_active_r && (!u_out.hold_r[u_out.rd_buf_r] || ended[u_out.rd_buf_r])) begin
+      path_ok = 1'b0;
+    end
+    if (u_out.release_r && !u_out.hold_r[u_out.release_idx_r]) path_ok = 1'b0;
+    if (resume_r && (seen < old_r)) path_ok = 1'b0;
+  end
+
+  always_comb begin
+    logic [TAG_W-1:0] tag;
+    logic [      4:0] codewords;
+    queue_ok  = 1'b1;
+    tag       = decode_tag_r;
+    codewords = '0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      queue_entry_t entry;
+      entry = u_queue.entry_r[u_queue.rd_ptr_r+QUEUE_PTR_W'(i)];
+      if (i < int'(u_queue.level_r)) begin
+        if (entry.is_cw) begin
+          if (entry.rec.cw_num != tag || entry.rec.burst_num != '0) queue_ok = 1'b0;
+          tag       = tag + 1'b1;
+          codewords = codewords + 1'b1;
+        end else if (entry.rec.rec_type == REC_CODEWORD) begin
+          queue_ok = 1'b0;
+        end
+      end
+    end
+    if (codewords != 5'(u_queue.cw_level_r)) queue_ok = 1'b0;
+    if (tag != accept_tag_r) queue_ok = 1'b0;
+  end
+
+  a_path :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) path_ok);
+  a_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) queue_ok);
+  a_started :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) started_r == path_codewords);
+  a_decode_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+    decode_tag_r == (resume_r ? resume_tag_r + TAG_W'(started_r - old_r)
+                              : expect_tag_r + TAG_W'(started_r)));
+  a_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+    (5'(queued_r) == 5'(u_queue.cw_level_r)) && (queued_r <= 4'd8)
+    && (int'(u_queue.level_r) - int'(u_queue.cw_level_r) <= EVENT_LIMIT));
+  a_levels :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (int'(u_out.fifo_level_r) <= OUT_FIFO_DEPTH) && (int'(u_queue.level_r) <= QUEUE_DEPTH)
+    && (OUT_FIFO_PTR_W'(u_out.fifo_wr_r - u_out.fifo_rd_r) == u_out.fifo_level_r[OUT_FIFO_PTR_W-1:0])
+    && (int'(u_out.fifo_level_r) + int'(u_out.inflight) <= OUT_FIFO_DEPTH));
+  a_read_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !u_out.data_active_r || (u_out.rd_addr_r <= u_out.rd_final_r
+                             && u_out.rd_final_r inside {DATA_BEATS_1_3 - 1'b1, DATA_BEATS_1_2 - 1'b1,
+                                                         DATA_BEATS_2_3 - 1'b1}));
+
 endmodule

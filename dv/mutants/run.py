@@ -35,24 +35,39 @@ def copy_tree(root, target):
                     ignore=shutil.ignore_patterns(".git", "build", "__pycache__"))
 
 
+def find_line(lines, row):
+    """Line number of the row's old text, or None and the reason.
+
+    Edits on other branches move lines, so a row whose recorded line no longer
+    holds its old text is looked up by exact match, nearest first, and kept
+    only where that text is unique within the file.
+    """
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1] == row["old"]:
+        return number, None
+    found = sorted((n for n, text in enumerate(lines, 1) if text == row["old"]),
+                   key=lambda n: abs(n - number))
+    if not found:
+        return None, "line gone"
+    if len(found) > 1:
+        return None, "line ambiguous"
+    return found[0], None
+
+
 def apply(tree, row):
-    """Mutate the row's line in the copy, or say why it cannot be."""
+    """Mutate the row's line in the copy. Returns the line used and a status."""
     path = os.path.join(tree, row["file"])
     if not os.path.exists(path):
-        return "line gone"
+        return None, "line gone"
     with open(path, encoding="utf-8") as handle:
         lines = handle.read().split("\n")
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1] != row["old"]:
-        # A line that moved but is still unique keeps its row
-        moved = [n for n, text in enumerate(lines, 1) if text == row["old"]]
-        if len(moved) != 1:
-            return "line gone"
-        number = moved[0]
+    number, status = find_line(lines, row)
+    if status:
+        return None, status
     lines[number - 1] = row["new"]
     with open(path, "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines))
-    return None
+    return number, None
 
 
 def run_make(tree, targets, timeout, log_path):
@@ -158,17 +173,17 @@ def main():
         tree = os.path.join(build, f"m{row['id']}", "tree")
         log_path = os.path.join(build, f"m{row['id']}", "test.log")
         copy_tree(root, tree)
-        status = apply(tree, row)
+        number, status = apply(tree, row)
         start = time.monotonic()
         if status is None:
             status = classify(run_make(tree, row["test"].split(), args.timeout, log_path),
                               log_path)
         shutil.rmtree(os.path.join(tree, "build"), ignore_errors=True)
-        return row, status, time.monotonic() - start
+        return row, status, number, time.monotonic() - start
 
     results = {}
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for row, status, seconds in pool.map(run_row, chosen):
+        for row, status, number, seconds in pool.map(run_row, chosen):
             if status == "survived" and row["id"] in waivers:
                 status = "waived"
             elif status == "survived" and f"mutant-{row['id']}" in known:
@@ -176,6 +191,10 @@ def main():
             results[row["id"]] = status
             print(f"{row['id']:>4} {row['unit']:<7} {row['file']}:{row['line']:<5} "
                   f"{status:<12} {seconds:6.1f} s  {row['test']}", flush=True)
+            if number is not None and number != int(row["line"]):
+                print(f"       old text found at line {number}")
+            if status in ("line gone", "line ambiguous"):
+                print(f"       {status}: the old text is not found once in {row['file']}")
             if status == "waived":
                 print(f"       waived: {waivers[row['id']]}")
             elif status == "known":

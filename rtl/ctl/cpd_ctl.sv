@@ -400,6 +400,47 @@ module cpd_ctl
   a_exactly_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || srst)
     accepted_total == started_total + 32'(u_queue.cw_level_r));
+  // Tags of the codewords accepted and not yet started, and of the records
+  // started and not yet sent. Records start and leave in acceptance order,
+  // and a soft reset drops only the codewords not yet started.
+  typedef logic [BURST_NUM_W+CW_COUNT_W-1:0] tag_t;
+
+  tag_t         waiting_q      [$];
+  tag_t         sending_q      [$];
+  /* verilator lint_off UNUSEDSIGNAL */
+  status_beat_t status_out;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         status_sent;
+  logic         start_in_order;
+  logic         sent_in_order;
+
+  assign status_out = status_beat_t'(o_axis_tdata);
+  assign status_sent = o_axis_tvalid && i_axis_tready && o_axis_tuser
+                       && (status_out.rec_type == REC_CODEWORD);
+
+  always_comb begin
+    start_in_order = (waiting_q.size() != 0) && (waiting_q[0] == {i_res.burst_num, i_res.cw_num});
+    sent_in_order  = (sending_q.size() != 0)
+                     && (sending_q[0][CW_COUNT_W+7:0] == {status_out.burst_num, status_out.cw_num});
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      waiting_q.delete();
+      sending_q.delete();
+    end else begin
+      if (status_sent && (sending_q.size() != 0)) sending_q.pop_front();
+      if (o_res_ready && (waiting_q.size() != 0)) sending_q.push_back(waiting_q.pop_front());
+      if (srst) waiting_q.delete();
+      else if (i_cw_accept) waiting_q.push_back({i_cw_burst_num, i_cw_num});
+    end
+  end
+
+  a_start_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_res_ready || start_in_order);
+  a_send_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !status_sent || sent_in_order);
+
   a_result_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_res_ready |-> (i_res_valid && head.is_cw));

@@ -147,25 +147,37 @@ module cpd_ctl_axil
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-
+  // Single-expression properties, also proved by make formal. A response
+  // follows its request in the next cycle, and a ready is low only while a
+  // response waits on the master or the other half of a write is awaited.
+  a_read_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(ar_hs) || o_axil_rvalid);
+  a_write_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(o_wr_en && i_rst_n) || o_axil_bvalid);
+  a_ar_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axil_arready || o_axil_rvalid);
+  a_aw_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_axil_awready || o_axil_bvalid || aw_held_r);
+  a_w_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axil_wready || o_axil_bvalid || w_held_r);
   a_b_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_axil_bvalid && !i_axil_bready) |=> (o_axil_bvalid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+      o_axil_bvalid && !i_axil_bready
+  ) || (o_axil_bvalid && (o_axil_bresp == $past(
       o_axil_bresp
-  )));
+  ))));
   a_r_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_axil_rvalid && !i_axil_rready) |=> (o_axil_rvalid && $stable(
-      o_axil_rdata
-  ) && $stable(
-      o_axil_rresp
-  )));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+      o_axil_rvalid && !i_axil_rready
+  ) || (o_axil_rvalid && ({o_axil_rdata, o_axil_rresp} == $past(
+      {o_axil_rdata, o_axil_rresp}
+  ))));
   a_one_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_en |-> !bvalid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_wr_en || !bvalid_r);
   a_no_ready_in_reset :
   assert property (@(posedge i_clk)
-    !i_rst_n |-> !(o_axil_awready || o_axil_wready || o_axil_arready
-                   || o_axil_bvalid || o_axil_rvalid));
+    i_rst_n || !(o_axil_awready || o_axil_wready || o_axil_arready || o_axil_bvalid || o_axil_rvalid));
 `endif
 
 endmodule

@@ -599,6 +599,21 @@ module cpd_top
   a_no_record_in_srst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(srst && (res_ready || u_ctl.u_out.o_pop)));
 
+  // A full half-buffer is taken at once by an idle decoder with a free
+  // decision buffer and no result waiting
+  logic any_full;
+
+  always_comb begin
+    any_full = 1'b0;
+    for (int hb = 0; hb < HALF_BUFFERS; hb++) begin
+      if (hb_state[hb] == HB_FULL) any_full = 1'b1;
+    end
+  end
+
+  a_full_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(any_full && !srst && !dec_busy && (|dbuf_free) && !res_valid) || desc_ready);
+
   // AXI4-Stream held under backpressure
   a_axis_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
