@@ -17,5 +17,6 @@ Cannes-SCPPM Datasheet
    spec/buffers
    spec/decoder
    spec/control
+   spec/formal
    interface
    design_review
