@@ -10,7 +10,8 @@ FORMAL_TIMEOUT ?= 1800
 FORMAL_PROOFS  := cwbuf-own:dv/formal/cpd_cwbuf_own.sby \
                   ctl-order:dv/formal/cpd_ctl_order.sby \
                   ctl-axil:dv/formal/cpd_ctl_axil.sby \
-                  take:dv/formal/cpd_take.sby
+                  take:dv/formal/cpd_take.sby \
+                  inner-alpha:dv/formal/cpd_inner_alpha.sby
 
 # Proof targets of other fragments, each with the script that gives its
 # engine and depth. formal-dbuf joins when a fragment defines it, and
@@ -58,3 +59,13 @@ formal:
 	printf "%-12s %-16s %-6s %-6s %-8s %8s\n" proof engine mode depth result time; \
 	cat $(FORMAL_BUILD)/report.txt; \
 	exit $$fail
+
+# -----------------------------------------------------------------------------
+# One proof by the name of its script, dv/formal/cpd_<name>.sby
+# -----------------------------------------------------------------------------
+formal-proof-%:
+	@mkdir -p $(FORMAL_BUILD)
+	@test -f dv/formal/cpd_$*.sby || { echo "formal: no script dv/formal/cpd_$*.sby"; exit 1; }
+	@TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_BUILD)/$* dv/formal/cpd_$*.sby \
+	  > $(FORMAL_BUILD)/$*.log 2>&1; tail -1 $(FORMAL_BUILD)/$*.log
+	@grep -q "DONE (PASS" $(FORMAL_BUILD)/$*.log

@@ -147,10 +147,10 @@ module cpd_cwbuf_formal
   logic            second_due;
   logic [HB_W-1:0] oldest_filling;
 
-  assign first_hb    = u_cwbuf.u_fill.first_hb_r;
-  assign second_hb   = u_cwbuf.u_fill.second_hb_r;
-  assign pend_hb     = u_cwbuf.u_alloc.pend_desc_r.hb;
-  assign done_hb     = u_cwbuf.u_fill.o_done_hb;
+  assign first_hb = u_cwbuf.u_fill.first_hb_r;
+  assign second_hb = u_cwbuf.u_fill.second_hb_r;
+  assign pend_hb = u_cwbuf.u_alloc.pend_desc_r.hb;
+  assign done_hb = u_cwbuf.u_fill.o_done_hb;
   assign live_halves = !u_cwbuf.u_fill.live_r ? 3'd0 : u_cwbuf.u_fill.second_r ? 3'd2 : 3'd1;
   assign pend_halves = !u_cwbuf.u_alloc.pend_r ? 3'd0
                      : u_cwbuf.u_alloc.pend_desc_r.two_half ? 3'd2 : 3'd1;
@@ -169,7 +169,7 @@ module cpd_cwbuf_formal
     logic [HB_W-1:0] pos;
     logic [     2:0] left;
     walk_ok = 1'b1;
-    pos     = u_cwbuf.u_alloc.free_ptr_r;
+    pos = u_cwbuf.u_alloc.free_ptr_r;
     left    = u_cwbuf.u_alloc.decoding_count + u_cwbuf.u_alloc.full_count
             + u_cwbuf.u_alloc.filling_count;
     for (int k = 0; k < HALF_BUFFERS; k++) begin
@@ -246,10 +246,14 @@ module cpd_cwbuf_formal
     !u_cwbuf.u_fill.live_r || (first_hb == oldest_filling + HB_W'(pend_halves + done_halves)));
   a_beat_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
-    u_cwbuf.u_fill.seg_beat_r < segment_beats(u_cwbuf.u_fill.mode_r.m_code, u_cwbuf.u_fill.seg_r[0]));
+    u_cwbuf.u_fill.seg_beat_r < segment_beats(
+      u_cwbuf.u_fill.mode_r.m_code, u_cwbuf.u_fill.seg_r[0]
+  ));
   a_word_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
-    int'(u_cwbuf.u_fill.word_addr_r) < cb_half_depth(MAX_M));
+    int'(u_cwbuf.u_fill.word_addr_r) < cb_half_depth(
+      MAX_M
+  ));
   a_write_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
     !u_cwbuf.u_fill.o_wr_en

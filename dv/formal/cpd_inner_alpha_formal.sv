@@ -71,7 +71,7 @@ module cpd_inner_alpha_formal
   assign rd_addr = u_inner.bwd_d[EXT_IN-1].step[WB_ADDR_W-1:0];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_srst) begin
       needed_r <= '0;
     end else begin
       if (rd_en) needed_r[rd_addr] <= 1'b0;
@@ -80,8 +80,8 @@ module cpd_inner_alpha_formal
   end
 
   a_extra_write_unneeded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_en || !needed_r[wr_addr]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) wr_en || !needed_r[wr_addr]);
   a_read_needed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !rd_en || needed_r[rd_addr]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) !rd_en || needed_r[rd_addr]);
 
 endmodule

@@ -119,6 +119,27 @@ def read_waivers(path):
     return waivers
 
 
+def read_equivalent(path):
+    """Survivors with an equivalence proof: id to (make target, statement)."""
+    proofs = {}
+    if os.path.exists(path):
+        with open(path, encoding="utf-8") as handle:
+            for raw in handle:
+                line = raw.split("#", 1)[0].strip()
+                if not line:
+                    continue
+                fields = line.split(None, 2)
+                if len(fields) < 3:
+                    sys.exit(f"mutants: equivalence entry {fields[0]} needs a target and a statement")
+                proofs[fields[0]] = (fields[1], fields[2])
+    return proofs
+
+
+def run_proof(root, target, timeout, log_path):
+    """Run an equivalence proof on the unmutated tree."""
+    return run_make(root, [target], timeout, log_path) == "passed"
+
+
 def read_known(path):
     """Known issues by name, for survivors still waiting for a test."""
     known = {}
@@ -146,6 +167,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("MUTANT_JOBS", "1")))
     parser.add_argument("--waivers", default="dv/mutants/waivers.txt")
     parser.add_argument("--known-failures", default="dv/known_failures.txt")
+    parser.add_argument("--equivalent", default="dv/mutants/equivalent.txt")
     parser.add_argument("--prune", action="store_true",
                         help="remove rows that do not build or whose line is gone")
     args = parser.parse_args()
@@ -168,6 +190,7 @@ def main():
     os.makedirs(build, exist_ok=True)
     waivers = read_waivers(os.path.join(root, args.waivers))
     known = read_known(os.path.join(root, args.known_failures))
+    proofs = read_equivalent(os.path.join(root, args.equivalent))
 
     def run_row(row):
         tree = os.path.join(build, f"m{row['id']}", "tree")
@@ -184,6 +207,10 @@ def main():
     results = {}
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for row, status, number, seconds in pool.map(run_row, chosen):
+            if status == "survived" and row["id"] in proofs:
+                proof_log = os.path.join(build, f"m{row['id']}", "proof.log")
+                if run_proof(root, proofs[row["id"]][0], args.timeout, proof_log):
+                    status = "equivalent"
             if status == "survived" and row["id"] in waivers:
                 status = "waived"
             elif status == "survived" and f"mutant-{row['id']}" in known:
@@ -197,6 +224,8 @@ def main():
                 print(f"       {status}: the old text is not found once in {row['file']}")
             if status == "waived":
                 print(f"       waived: {waivers[row['id']]}")
+            elif status == "equivalent":
+                print(f"       proved by {proofs[row['id']][0]}: {proofs[row['id']][1]}")
             elif status == "known":
                 print(f"       known issue: {known['mutant-' + row['id']]}")
 
@@ -211,13 +240,14 @@ def main():
             print(f"mutants: removed rows {' '.join(sorted(gone, key=int))}")
 
     killed = sum(1 for s in results.values() if s == "killed")
+    equivalent = sum(1 for s in results.values() if s == "equivalent")
     waived = sum(1 for s in results.values() if s == "waived")
     listed = sum(1 for s in results.values() if s == "known")
     survived = sum(1 for s in results.values() if s == "survived")
-    other = len(results) - killed - waived - listed - survived
-    print(f"{killed} killed, {waived} waived, {listed} known survivors, {survived} survived, "
-          f"{other} not run")
-    return 0 if killed + waived + listed == len(results) else 1
+    other = len(results) - killed - equivalent - waived - listed - survived
+    print(f"{killed} killed, {equivalent} proved equivalent, {waived} waived, "
+          f"{listed} known survivors, {survived} survived, {other} not run")
+    return 0 if killed + equivalent + waived + listed == len(results) else 1
 
 
 if __name__ == "__main__":

@@ -153,7 +153,9 @@ module cpd_ctl_axil
   a_read_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(ar_hs) || o_axil_rvalid);
   a_write_answer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(o_wr_en && i_rst_n) || o_axil_bvalid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+      o_wr_en && i_rst_n
+  ) || o_axil_bvalid);
   a_ar_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axil_arready || o_axil_rvalid);
   a_aw_wait :

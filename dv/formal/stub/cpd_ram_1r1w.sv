@@ -17,7 +17,7 @@ module cpd_ram_1r1w #(
 );
 
   // The properties proved with it depend on addresses and enables only
-  assign o_rd_data      = '0;
+  assign o_rd_data = '0;
 
   logic unused;
   assign unused = ^{i_clk, i_rd_en, i_rd_addr, i_wr_en, i_wr_addr, i_wr_data};
