@@ -17,6 +17,7 @@ Cannes-SCPPM Datasheet
    spec/buffers
    spec/decoder
    spec/control
+   spec/formal
    interface
    verification
    design_review

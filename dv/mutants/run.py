@@ -35,24 +35,39 @@ def copy_tree(root, target):
                     ignore=shutil.ignore_patterns(".git", "build", "__pycache__"))
 
 
+def find_line(lines, row):
+    """Line number of the row's old text, or None and the reason.
+
+    Edits on other branches move lines, so a row whose recorded line no longer
+    holds its old text is looked up by exact match, nearest first, and kept
+    only where that text is unique within the file.
+    """
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1] == row["old"]:
+        return number, None
+    found = sorted((n for n, text in enumerate(lines, 1) if text == row["old"]),
+                   key=lambda n: abs(n - number))
+    if not found:
+        return None, "line gone"
+    if len(found) > 1:
+        return None, "line ambiguous"
+    return found[0], None
+
+
 def apply(tree, row):
-    """Mutate the row's line in the copy, or say why it cannot be."""
+    """Mutate the row's line in the copy. Returns the line used and a status."""
     path = os.path.join(tree, row["file"])
     if not os.path.exists(path):
-        return "line gone"
+        return None, "line gone"
     with open(path, encoding="utf-8") as handle:
         lines = handle.read().split("\n")
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1] != row["old"]:
-        # A line that moved but is still unique keeps its row
-        moved = [n for n, text in enumerate(lines, 1) if text == row["old"]]
-        if len(moved) != 1:
-            return "line gone"
-        number = moved[0]
+    number, status = find_line(lines, row)
+    if status:
+        return None, status
     lines[number - 1] = row["new"]
     with open(path, "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines))
-    return None
+    return number, None
 
 
 def run_make(tree, targets, timeout, log_path):
@@ -104,6 +119,27 @@ def read_waivers(path):
     return waivers
 
 
+def read_equivalent(path):
+    """Survivors with an equivalence proof: id to (make target, statement)."""
+    proofs = {}
+    if os.path.exists(path):
+        with open(path, encoding="utf-8") as handle:
+            for raw in handle:
+                line = raw.split("#", 1)[0].strip()
+                if not line:
+                    continue
+                fields = line.split(None, 2)
+                if len(fields) < 3:
+                    sys.exit(f"mutants: equivalence entry {fields[0]} needs a target and a statement")
+                proofs[fields[0]] = (fields[1], fields[2])
+    return proofs
+
+
+def run_proof(root, target, timeout, log_path):
+    """Run an equivalence proof on the unmutated tree."""
+    return run_make(root, [target], timeout, log_path) == "passed"
+
+
 def read_known(path):
     """Known issues by name, for survivors still waiting for a test."""
     known = {}
@@ -131,6 +167,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("MUTANT_JOBS", "1")))
     parser.add_argument("--waivers", default="dv/mutants/waivers.txt")
     parser.add_argument("--known-failures", default="dv/known_failures.txt")
+    parser.add_argument("--equivalent", default="dv/mutants/equivalent.txt")
     parser.add_argument("--prune", action="store_true",
                         help="remove rows that do not build or whose line is gone")
     args = parser.parse_args()
@@ -153,22 +190,27 @@ def main():
     os.makedirs(build, exist_ok=True)
     waivers = read_waivers(os.path.join(root, args.waivers))
     known = read_known(os.path.join(root, args.known_failures))
+    proofs = read_equivalent(os.path.join(root, args.equivalent))
 
     def run_row(row):
         tree = os.path.join(build, f"m{row['id']}", "tree")
         log_path = os.path.join(build, f"m{row['id']}", "test.log")
         copy_tree(root, tree)
-        status = apply(tree, row)
+        number, status = apply(tree, row)
         start = time.monotonic()
         if status is None:
             status = classify(run_make(tree, row["test"].split(), args.timeout, log_path),
                               log_path)
         shutil.rmtree(os.path.join(tree, "build"), ignore_errors=True)
-        return row, status, time.monotonic() - start
+        return row, status, number, time.monotonic() - start
 
     results = {}
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for row, status, seconds in pool.map(run_row, chosen):
+        for row, status, number, seconds in pool.map(run_row, chosen):
+            if status == "survived" and row["id"] in proofs:
+                proof_log = os.path.join(build, f"m{row['id']}", "proof.log")
+                if run_proof(root, proofs[row["id"]][0], args.timeout, proof_log):
+                    status = "equivalent"
             if status == "survived" and row["id"] in waivers:
                 status = "waived"
             elif status == "survived" and f"mutant-{row['id']}" in known:
@@ -176,8 +218,14 @@ def main():
             results[row["id"]] = status
             print(f"{row['id']:>4} {row['unit']:<7} {row['file']}:{row['line']:<5} "
                   f"{status:<12} {seconds:6.1f} s  {row['test']}", flush=True)
+            if number is not None and number != int(row["line"]):
+                print(f"       old text found at line {number}")
+            if status in ("line gone", "line ambiguous"):
+                print(f"       {status}: the old text is not found once in {row['file']}")
             if status == "waived":
                 print(f"       waived: {waivers[row['id']]}")
+            elif status == "equivalent":
+                print(f"       proved by {proofs[row['id']][0]}: {proofs[row['id']][1]}")
             elif status == "known":
                 print(f"       known issue: {known['mutant-' + row['id']]}")
 
@@ -192,13 +240,14 @@ def main():
             print(f"mutants: removed rows {' '.join(sorted(gone, key=int))}")
 
     killed = sum(1 for s in results.values() if s == "killed")
+    equivalent = sum(1 for s in results.values() if s == "equivalent")
     waived = sum(1 for s in results.values() if s == "waived")
     listed = sum(1 for s in results.values() if s == "known")
     survived = sum(1 for s in results.values() if s == "survived")
-    other = len(results) - killed - waived - listed - survived
-    print(f"{killed} killed, {waived} waived, {listed} known survivors, {survived} survived, "
-          f"{other} not run")
-    return 0 if killed + waived + listed == len(results) else 1
+    other = len(results) - killed - equivalent - waived - listed - survived
+    print(f"{killed} killed, {equivalent} proved equivalent, {waived} waived, "
+          f"{listed} known survivors, {survived} survived, {other} not run")
+    return 0 if killed + equivalent + waived + listed == len(results) else 1
 
 
 if __name__ == "__main__":
