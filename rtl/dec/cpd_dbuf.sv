@@ -14,6 +14,7 @@ module cpd_dbuf
     input  logic                                        i_srst,
     input  logic                                        i_dec_wr_en,
     input  logic                                        i_dec_wr_buf,
+    input  rate_e                                       i_dec_rate,
     input  logic  [DEC_WORD_ADDR_W-1:0]                 i_dec_wr_word,
     input  logic  [        ENGINES-1:0][DEC_WORD_W-1:0] i_dec_wr_data,
     input  logic                                        i_take,
@@ -34,12 +35,13 @@ module cpd_dbuf
     output logic  [    AXIS_DATA_W-1:0]                 o_out_rd_data
 );
 
-  localparam int RAW_DEPTH = DBUFS * DEC_SEG_WORDS;
-  localparam int RAW_ADDR_W = $clog2(RAW_DEPTH);
-  localparam int ENG_W = $clog2(ENGINES);
-  localparam int FILL_W = $clog2(2 * DEC_WORD_W);
-  localparam int BIT_CNT_W = 15;
   localparam int WORD_W = AXIS_DATA_W;
+  localparam int SHIFT_W = $clog2(WORD_W);
+  localparam int POS_W = $clog2(DEC_BITS_MAX);
+  localparam int ENG_W = $clog2(ENGINES);
+  localparam int DRAIN_W = ENG_W + 1;
+  localparam int FILL_W = SHIFT_W + 1;
+  localparam int BIT_CNT_W = 15;
 
   // ---------------------------------------------------------------------------
   // Ownership
@@ -64,185 +66,7 @@ module cpd_dbuf
   assign o_free = ~owned_r;
 
   // ---------------------------------------------------------------------------
-  // Raw decisions, one RAM per engine segment
-  // ---------------------------------------------------------------------------
-  logic [RAW_ADDR_W-1:0]                 raw_wr_addr;
-  logic [   ENGINES-1:0]                 raw_rd_en;
-  logic [RAW_ADDR_W-1:0]                 raw_rd_addr;
-  logic [   ENGINES-1:0][DEC_WORD_W-1:0] raw_rd_data;
-
-  assign raw_wr_addr = i_dec_wr_buf ? RAW_ADDR_W'(i_dec_wr_word) + RAW_ADDR_W'(DEC_SEG_WORDS)
-                                    : RAW_ADDR_W'(i_dec_wr_word);
-
-  for (genvar e = 0; e < ENGINES; e++) begin : g_raw
-    cpd_ram_1r1w #(
-        .DEPTH (RAW_DEPTH),
-        .WIDTH (DEC_WORD_W),
-        .ADDR_W(RAW_ADDR_W)
-    ) u_raw (
-        .i_clk    (i_clk),
-        .i_rd_en  (raw_rd_en[e]),
-        .i_rd_addr(raw_rd_addr),
-        .o_rd_data(raw_rd_data[e]),
-        .i_wr_en  (i_dec_wr_en),
-        .i_wr_addr(raw_wr_addr),
-        .i_wr_data(i_dec_wr_data[e])
-    );
-  end
-
-  // ---------------------------------------------------------------------------
-  // CRC pass: segment reads
-  // ---------------------------------------------------------------------------
-  logic                        rd_run_r;
-  logic                        crc_buf_r;
-  rate_e                       crc_rate_r;
-  logic  [          ENG_W-1:0] rd_eng_r;
-  logic  [DEC_WORD_ADDR_W-1:0] rd_word_r;
-  logic  [DEC_WORD_ADDR_W-1:0] seg_words;
-  logic  [         FILL_W-1:0] last_bits;
-  logic                        rd_last_word;
-  logic                        rd_last;
-
-  always_comb begin
-    unique case (crc_rate_r)
-      RATE_1_2: begin
-        seg_words = DEC_WORD_ADDR_W'(9);
-        last_bits = FILL_W'(525 - 8 * DEC_WORD_W);
-      end
-      RATE_2_3: begin
-        seg_words = DEC_WORD_ADDR_W'(11);
-        last_bits = FILL_W'(700 - 10 * DEC_WORD_W);
-      end
-      default: begin
-        seg_words = DEC_WORD_ADDR_W'(6);
-        last_bits = FILL_W'(350 - 5 * DEC_WORD_W);
-      end
-    endcase
-  end
-
-  assign rd_last_word = (rd_word_r == seg_words - DEC_WORD_ADDR_W'(1));
-  assign rd_last      = rd_last_word && (rd_eng_r == ENG_W'(ENGINES - 1));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
-      rd_run_r   <= 1'b0;
-      crc_buf_r  <= 1'b0;
-      crc_rate_r <= RATE_1_3;
-      rd_eng_r   <= '0;
-      rd_word_r  <= '0;
-    end else if (i_crc_start && !o_crc_busy) begin
-      rd_run_r   <= 1'b1;
-      crc_buf_r  <= i_crc_buf;
-      crc_rate_r <= i_crc_rate;
-      rd_eng_r   <= '0;
-      rd_word_r  <= '0;
-    end else if (rd_run_r) begin
-      if (rd_last) begin
-        rd_run_r <= 1'b0;
-      end else if (rd_last_word) begin
-        rd_eng_r  <= rd_eng_r + ENG_W'(1);
-        rd_word_r <= '0;
-      end else begin
-        rd_word_r <= rd_word_r + DEC_WORD_ADDR_W'(1);
-      end
-    end
-  end
-
-  always_comb begin
-    raw_rd_en = '0;
-    raw_rd_en[rd_eng_r] = rd_run_r;
-  end
-
-  assign raw_rd_addr = crc_buf_r ? RAW_ADDR_W'(rd_word_r) + RAW_ADDR_W'(DEC_SEG_WORDS)
-                                 : RAW_ADDR_W'(rd_word_r);
-
-  // ---------------------------------------------------------------------------
-  // CRC pass: packing segments into data words
-  // ---------------------------------------------------------------------------
-  logic                  ld_valid_r;
-  logic                  ld_last_r;
-  logic [     ENG_W-1:0] ld_eng_r;
-  logic [    FILL_W-1:0] ld_bits_r;
-  logic                  ck_valid_r;
-  logic                  ck_last_r;
-  logic [DEC_WORD_W-1:0] ck_data_r;
-  logic [    FILL_W-1:0] ck_bits_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
-      ld_valid_r <= 1'b0;
-      ld_last_r  <= 1'b0;
-      ck_valid_r <= 1'b0;
-      ck_last_r  <= 1'b0;
-    end else begin
-      ld_valid_r <= rd_run_r;
-      ld_last_r  <= rd_run_r && rd_last;
-      ck_valid_r <= ld_valid_r;
-      ck_last_r  <= ld_last_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    ld_eng_r  <= rd_eng_r;
-    ld_bits_r <= rd_last_word ? last_bits : FILL_W'(DEC_WORD_W);
-    ck_data_r <= raw_rd_data[ld_eng_r];
-    ck_bits_r <= ld_bits_r;
-  end
-
-  logic [2*WORD_W-1:0] pack_r;
-  logic [2*WORD_W-1:0] pack_sum;
-  logic [  FILL_W-1:0] fill_r;
-  logic [    FILL_W:0] fill_sum;
-  logic                emit;
-  logic                flush;
-  logic                wd_valid_r;
-  logic                wd_last_r;
-  logic [  WORD_W-1:0] wd_data_r;
-
-  assign pack_sum = pack_r | ((2 * WORD_W)'(ck_data_r) << fill_r);
-  assign fill_sum = {1'b0, fill_r} + {1'b0, ck_bits_r};
-  assign emit     = ck_valid_r && (fill_sum >= (FILL_W + 1)'(WORD_W));
-  assign flush    = ck_last_r && (fill_sum != (FILL_W + 1)'(WORD_W)) && (fill_sum != '0);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst || (i_crc_start && !o_crc_busy)) begin
-      pack_r <= '0;
-      fill_r <= '0;
-    end else if (ck_valid_r) begin
-      if (emit) begin
-        pack_r <= pack_sum >> WORD_W;
-        fill_r <= FILL_W'(fill_sum - (FILL_W + 1)'(WORD_W));
-      end else begin
-        pack_r <= pack_sum;
-        fill_r <= FILL_W'(fill_sum);
-      end
-    end
-  end
-
-  // A partial last word is emitted one cycle after the full one, if any
-  logic              tail_r;
-  logic [WORD_W-1:0] tail_data;
-
-  assign tail_data = pack_r[WORD_W-1:0];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
-      tail_r     <= 1'b0;
-      wd_valid_r <= 1'b0;
-      wd_last_r  <= 1'b0;
-    end else begin
-      tail_r     <= flush && emit;
-      wd_valid_r <= emit || (flush && !emit) || tail_r;
-      wd_last_r  <= (ck_last_r && !(flush && emit)) || tail_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    wd_data_r <= tail_r ? tail_data : pack_sum[WORD_W-1:0];
-  end
-
-  // ---------------------------------------------------------------------------
-  // CRC pass: descrambling and CRC-32
+  // Scrambler, CRC and bit masks
   // ---------------------------------------------------------------------------
   function automatic logic [PN_W+WORD_W-1:0] prbs_step(input logic [PN_W-1:0] state);
     logic [  PN_W-1:0] q;
@@ -275,18 +99,258 @@ module cpd_dbuf
     return mask;
   endfunction
 
+  function automatic logic [BIT_CNT_W-1:0] k_bits_of(input rate_e rate);
+    unique case (rate)
+      RATE_1_2: return BIT_CNT_W'(8366);
+      RATE_2_3: return BIT_CNT_W'(11166);
+      default:  return BIT_CNT_W'(5566);
+    endcase
+  endfunction
+
+  function automatic logic [POS_W-1:0] seg_bits_of(input rate_e rate);
+    unique case (rate)
+      RATE_1_2: return POS_W'(525);
+      RATE_2_3: return POS_W'(700);
+      default:  return POS_W'(350);
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Buffer RAMs
+  // ---------------------------------------------------------------------------
+  // Each buffer holds the decisions in codeword order, one RAM a buffer, so
+  // the CRC pass on one buffer and the output on the other never meet on a
+  // read port.
+  logic [    DBUFS-1:0]                ram_rd_en;
+  logic [    DBUFS-1:0][DB_ADDR_W-1:0] ram_rd_addr;
+  logic [    DBUFS-1:0][   WORD_W-1:0] ram_rd_data;
+  logic [    DBUFS-1:0]                ram_wr_en;
+  logic [DB_ADDR_W-1:0]                ram_wr_addr;
+  logic [   WORD_W-1:0]                ram_wr_data;
+
+  for (genvar d = 0; d < DBUFS; d++) begin : g_buf
+    cpd_ram_1r1w #(
+        .DEPTH (DB_WORDS),
+        .WIDTH (WORD_W),
+        .ADDR_W(DB_ADDR_W)
+    ) u_ram (
+        .i_clk    (i_clk),
+        .i_rd_en  (ram_rd_en[d]),
+        .i_rd_addr(ram_rd_addr[d]),
+        .o_rd_data(ram_rd_data[d]),
+        .i_wr_en  (ram_wr_en[d]),
+        .i_wr_addr(ram_wr_addr),
+        .i_wr_data(ram_wr_data)
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Staging of the engine words
+  // ---------------------------------------------------------------------------
+  logic [ENGINES-1:0][DEC_WORD_W-1:0] stage_r;
+  logic                               stage_buf_r;
+  logic [ FILL_W-1:0]                 stage_bits_r;
+  logic [  POS_W-1:0]                 seg_bits;
+  logic [  POS_W-1:0]                 word_left;
+
+  assign seg_bits  = seg_bits_of(i_dec_rate);
+  assign word_left = seg_bits - POS_W'({i_dec_wr_word, SHIFT_W'(0)});
+
+  always_ff @(posedge i_clk) begin
+    if (i_dec_wr_en) begin
+      stage_r      <= i_dec_wr_data;
+      stage_buf_r  <= i_dec_wr_buf;
+      stage_bits_r <= (word_left >= POS_W'(WORD_W)) ? FILL_W'(WORD_W) : FILL_W'(word_left);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drain: two read-modify-writes an engine word
+  // ---------------------------------------------------------------------------
+  // Engine e's word k starts at bit e*S + 64k of the codeword and lands in two
+  // neighbouring RAM words. Each half is merged under a mask with what the
+  // RAM holds, so the bits of the neighbouring word, or of the next engine's
+  // segment, survive. The staged words are read by cycle 31 of the drain,
+  // which lets the next flush arrive 32 cycles after the last.
+  logic                 drain_run_r;
+  logic [  DRAIN_W-1:0] drain_cnt_r;
+  logic [    POS_W-1:0] drain_pos_r;
+  logic [    ENG_W-1:0] drain_eng;
+  logic                 drain_high;
+  logic [   WORD_W-1:0] drain_bits;
+  logic [   WORD_W-1:0] drain_mask;
+  logic [ 2*WORD_W-1:0] drain_data_sh;
+  logic [ 2*WORD_W-1:0] drain_mask_sh;
+  logic [   WORD_W-1:0] op_data;
+  logic [   WORD_W-1:0] op_mask;
+  logic                 op_en;
+  logic [DB_ADDR_W-1:0] op_addr;
+  logic                 drain_last;
+
+  assign drain_eng = drain_cnt_r[DRAIN_W-1:1];
+  assign drain_high = drain_cnt_r[0];
+  assign drain_last = drain_cnt_r == DRAIN_W'(2 * ENGINES - 1);
+  assign drain_mask = mask_below((BIT_CNT_W + 1)'(stage_bits_r));
+  assign drain_bits = stage_r[drain_eng] & drain_mask;
+
+  assign drain_data_sh = (2 * WORD_W)'(drain_bits) << drain_pos_r[SHIFT_W-1:0];
+  assign drain_mask_sh = (2 * WORD_W)'(drain_mask) << drain_pos_r[SHIFT_W-1:0];
+  assign op_data = drain_high ? drain_data_sh[2*WORD_W-1:WORD_W] : drain_data_sh[WORD_W-1:0];
+  assign op_mask = drain_high ? drain_mask_sh[2*WORD_W-1:WORD_W] : drain_mask_sh[WORD_W-1:0];
+  assign op_addr = drain_pos_r[POS_W-1:SHIFT_W] + DB_ADDR_W'(drain_high);
+  assign op_en = drain_run_r && (op_mask != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_srst) begin
+      drain_run_r <= 1'b0;
+      drain_cnt_r <= '0;
+    end else if (i_dec_wr_en) begin
+      drain_run_r <= 1'b1;
+      drain_cnt_r <= '0;
+    end else if (drain_run_r) begin
+      drain_cnt_r <= drain_cnt_r + DRAIN_W'(1);
+      if (drain_last) begin
+        drain_run_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_dec_wr_en) begin
+      drain_pos_r <= POS_W'({i_dec_wr_word, SHIFT_W'(0)});
+    end else if (drain_run_r && drain_high) begin
+      drain_pos_r <= drain_pos_r + seg_bits;
+    end
+  end
+
+  // Read, merge, write
+  logic                 merge_valid_r;
+  logic                 merge_buf_r;
+  logic [DB_ADDR_W-1:0] merge_addr_r;
+  logic [   WORD_W-1:0] merge_data_r;
+  logic [   WORD_W-1:0] merge_mask_r;
+  logic                 wr_valid_r;
+  logic                 wr_buf_r;
+  logic [DB_ADDR_W-1:0] wr_addr_r;
+  logic [   WORD_W-1:0] wr_data_r;
+  logic [    DBUFS-1:0] drain_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_srst) begin
+      merge_valid_r <= 1'b0;
+      wr_valid_r    <= 1'b0;
+    end else begin
+      merge_valid_r <= op_en;
+      wr_valid_r    <= merge_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    merge_buf_r  <= stage_buf_r;
+    merge_addr_r <= op_addr;
+    merge_data_r <= op_data;
+    merge_mask_r <= op_mask;
+    wr_buf_r     <= merge_buf_r;
+    wr_addr_r    <= merge_addr_r;
+    wr_data_r    <= (ram_rd_data[merge_buf_r] & ~merge_mask_r) | merge_data_r;
+  end
+
+  always_comb begin
+    for (int b = 0; b < DBUFS; b++) begin
+      drain_busy[b] = (drain_run_r && (stage_buf_r == 1'(b)))
+                   || (merge_valid_r && (merge_buf_r == 1'(b)))
+                   || (wr_valid_r && (wr_buf_r == 1'(b)));
+      ram_wr_en[b] = wr_valid_r && (wr_buf_r == 1'(b));
+    end
+  end
+
+  assign ram_wr_addr = wr_addr_r;
+  assign ram_wr_data = wr_data_r;
+
+  // ---------------------------------------------------------------------------
+  // CRC pass: reads
+  // ---------------------------------------------------------------------------
+  // The pass waits for the drain of its buffer, because the last engine words
+  // of an outer phase are still being merged when the next phase starts.
+  logic                  pass_wait_r;
+  logic                  rd_run_r;
+  logic                  crc_buf_r;
+  rate_e                 crc_rate_r;
+  logic  [DB_ADDR_W-1:0] rd_addr_r;
+  logic  [DB_ADDR_W-1:0] pass_words;
+  logic                  rd_last;
+  logic                  pass_go;
+  logic                  crc_take;
+
+  always_comb begin
+    unique case (crc_rate_r)
+      RATE_1_2: pass_words = DB_ADDR_W'(132);
+      RATE_2_3: pass_words = DB_ADDR_W'(175);
+      default:  pass_words = DB_ADDR_W'(88);
+    endcase
+  end
+
+  assign crc_take = i_crc_start && !o_crc_busy;
+  assign pass_go  = pass_wait_r && !drain_busy[crc_buf_r];
+  assign rd_last  = rd_addr_r == pass_words - DB_ADDR_W'(1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_srst) begin
+      pass_wait_r <= 1'b0;
+      rd_run_r    <= 1'b0;
+      crc_buf_r   <= 1'b0;
+      crc_rate_r  <= RATE_1_3;
+      rd_addr_r   <= '0;
+    end else if (crc_take) begin
+      pass_wait_r <= 1'b1;
+      crc_buf_r   <= i_crc_buf;
+      crc_rate_r  <= i_crc_rate;
+      rd_addr_r   <= '0;
+    end else if (pass_go) begin
+      pass_wait_r <= 1'b0;
+      rd_run_r    <= 1'b1;
+    end else if (rd_run_r) begin
+      rd_addr_r <= rd_addr_r + DB_ADDR_W'(1);
+      if (rd_last) begin
+        rd_run_r <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // CRC pass: descrambling and CRC-32
+  // ---------------------------------------------------------------------------
+  logic                          wd_valid_r;
+  logic                          wd_last_r;
+  logic        [     WORD_W-1:0] wd_data_r;
+  logic                          ld_valid_r;
+  logic                          ld_last_r;
   logic        [       PN_W-1:0] pn_r;
   logic        [      CRC_W-1:0] crc_r;
-  logic        [  DB_ADDR_W-1:0] out_addr_r;
   logic signed [    BIT_CNT_W:0] left_crc_r;
-  logic signed [    BIT_CNT_W:0] left_out_r;
   logic        [PN_W+WORD_W-1:0] pn_next;
-  logic        [     WORD_W-1:0] user_bits;
   logic        [     WORD_W-1:0] crc_bits;
 
-  assign pn_next   = prbs_step(pn_r);
-  assign crc_bits  = (wd_data_r ^ pn_next[WORD_W-1:0]) & mask_below(left_crc_r);
-  assign user_bits = crc_bits & mask_below(left_out_r);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_srst) begin
+      ld_valid_r <= 1'b0;
+      ld_last_r  <= 1'b0;
+      wd_valid_r <= 1'b0;
+      wd_last_r  <= 1'b0;
+    end else begin
+      ld_valid_r <= rd_run_r;
+      ld_last_r  <= rd_run_r && rd_last;
+      wd_valid_r <= ld_valid_r;
+      wd_last_r  <= ld_last_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wd_data_r <= ram_rd_data[crc_buf_r];
+  end
+
+  assign pn_next  = prbs_step(pn_r);
+  assign crc_bits = (wd_data_r ^ pn_next[WORD_W-1:0]) & mask_below(left_crc_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_srst) begin
@@ -295,7 +359,7 @@ module cpd_dbuf
       o_crc_ok   <= 1'b0;
     end else begin
       o_crc_done <= 1'b0;
-      if (i_crc_start && !o_crc_busy) begin
+      if (crc_take) begin
         o_crc_busy <= 1'b1;
       end else if (wd_valid_r && wd_last_r) begin
         o_crc_busy <= 1'b0;
@@ -306,72 +370,98 @@ module cpd_dbuf
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_crc_start && !o_crc_busy) begin
+    if (crc_take) begin
       pn_r       <= PN_INIT;
       crc_r      <= CRC_INIT;
-      out_addr_r <= '0;
       left_crc_r <= (BIT_CNT_W + 1)'(k_bits_of(i_crc_rate)) + (BIT_CNT_W + 1)'(CRC_W);
-      left_out_r <= (BIT_CNT_W + 1)'(k_bits_of(i_crc_rate));
     end else if (wd_valid_r) begin
       pn_r       <= pn_next[PN_W+WORD_W-1:WORD_W];
       crc_r      <= crc_step(crc_r, crc_bits);
-      out_addr_r <= out_addr_r + DB_ADDR_W'(1);
       left_crc_r <= left_crc_r - (BIT_CNT_W + 1)'(WORD_W);
-      left_out_r <= left_out_r - (BIT_CNT_W + 1)'(WORD_W);
     end
   end
 
-  function automatic logic [BIT_CNT_W-1:0] k_bits_of(input rate_e rate);
-    unique case (rate)
-      RATE_1_2: return BIT_CNT_W'(8366);
-      RATE_2_3: return BIT_CNT_W'(11166);
-      default:  return BIT_CNT_W'(5566);
-    endcase
-  endfunction
-
   // ---------------------------------------------------------------------------
-  // User data words and the output port
+  // Output reads and descrambling
   // ---------------------------------------------------------------------------
-  logic  [DBUFS-1:0][WORD_W-1:0] out_ram_data;
-  rate_e [DBUFS-1:0]             out_rate_r;
-
-  for (genvar d = 0; d < DBUFS; d++) begin : g_out
-    cpd_ram_1r1w #(
-        .DEPTH (DB_WORDS),
-        .WIDTH (WORD_W),
-        .ADDR_W(DB_ADDR_W)
-    ) u_out (
-        .i_clk    (i_clk),
-        .i_rd_en  (i_out_rd_en && (i_out_rd_buf == d[0])),
-        .i_rd_addr(i_out_rd_addr),
-        .o_rd_data(out_ram_data[d]),
-        .i_wr_en  (wd_valid_r && (crc_buf_r == d[0])),
-        .i_wr_addr(out_addr_r),
-        .i_wr_data(user_bits)
-    );
-  end
+  // Records are read from word 0 upwards, so the scrambler restarts at word 0
+  // and steps once a read.
+  rate_e       [      DBUFS-1:0] out_rate_r;
+  logic        [       PN_W-1:0] out_pn_r;
+  logic        [       PN_W-1:0] out_pn_state;
+  logic        [PN_W+WORD_W-1:0] out_pn_next;
+  logic        [     WORD_W-1:0] out_seq_r;
+  logic                          out_buf_r;
+  logic signed [    BIT_CNT_W:0] out_left_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_rate_r <= '{default: RATE_1_3};
-    end else if (i_crc_start && !o_crc_busy) begin
+    end else if (crc_take) begin
       out_rate_r[i_crc_buf] <= i_crc_rate;
     end
   end
 
-  // Beats past the user data are forced to zero on the way out
-  logic                      out_buf_r;
-  logic signed [BIT_CNT_W:0] out_left_r;
+  assign out_pn_state = (i_out_rd_addr == '0) ? PN_INIT : out_pn_r;
+  assign out_pn_next  = prbs_step(out_pn_state);
 
   always_ff @(posedge i_clk) begin
-    out_buf_r <= i_out_rd_buf;
-    out_left_r <= (BIT_CNT_W + 1)'(k_bits_of(
-        out_rate_r[i_out_rd_buf]
-    )) - (BIT_CNT_W + 1)'({i_out_rd_addr, 6'd0});
-    o_out_rd_data <= out_ram_data[out_buf_r] & mask_below(out_left_r);
+    if (i_out_rd_en) begin
+      out_pn_r <= out_pn_next[PN_W+WORD_W-1:WORD_W];
+      out_seq_r <= out_pn_next[WORD_W-1:0];
+      out_buf_r <= i_out_rd_buf;
+      out_left_r <= (BIT_CNT_W + 1)'(k_bits_of(
+          out_rate_r[i_out_rd_buf]
+      )) - (BIT_CNT_W + 1)'({i_out_rd_addr, 6'd0});
+    end
   end
 
+  always_ff @(posedge i_clk) begin
+    o_out_rd_data <= (ram_rd_data[out_buf_r] ^ out_seq_r) & mask_below(out_left_r);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read ports
+  // ---------------------------------------------------------------------------
+  logic [DBUFS-1:0] drain_rd;
+  logic [DBUFS-1:0] crc_rd;
+  logic [DBUFS-1:0] out_rd;
+
+  always_comb begin
+    for (int b = 0; b < DBUFS; b++) begin
+      drain_rd[b] = op_en && (stage_buf_r == 1'(b));
+      crc_rd[b] = rd_run_r && (crc_buf_r == 1'(b));
+      out_rd[b] = i_out_rd_en && (i_out_rd_buf == 1'(b));
+      ram_rd_en[b] = drain_rd[b] || crc_rd[b] || out_rd[b];
+      if (drain_rd[b]) begin
+        ram_rd_addr[b] = op_addr;
+      end else if (crc_rd[b]) begin
+        ram_rd_addr[b] = rd_addr_r;
+      end else begin
+        ram_rd_addr[b] = i_out_rd_addr;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic [DBUFS-1:0] dec_writes;
+  logic [DB_ADDR_W-1:0] out_next_r;
+
+  always_comb begin
+    for (int b = 0; b < DBUFS; b++) begin
+      dec_writes[b] = drain_busy[b] || (i_dec_wr_en && (i_dec_wr_buf == 1'(b)));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_out_rd_en) begin
+      out_next_r <= i_out_rd_addr + DB_ADDR_W'(1);
+    end
+  end
+
   a_take_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
     i_take |-> !owned_r[i_take_idx]);
@@ -386,9 +476,29 @@ module cpd_dbuf
   a_dec_buf_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
     i_dec_wr_en |-> owned_r[i_dec_wr_buf]);
-  a_pack_bound :
+  a_flush_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
-    ck_valid_r |-> (fill_sum < (FILL_W + 1)'(2 * WORD_W)));
+    i_dec_wr_en |-> (!drain_run_r || drain_last));
+  a_one_reader :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) $onehot0(
+      {drain_rd[0], crc_rd[0], out_rd[0]}
+  ) && $onehot0(
+      {drain_rd[1], crc_rd[1], out_rd[1]}
+  ));
+  a_merge_no_hazard :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+    op_en |-> !((merge_valid_r && (merge_addr_r == op_addr) && (merge_buf_r == stage_buf_r))
+             || (wr_valid_r && (wr_addr_r == op_addr) && (wr_buf_r == stage_buf_r))));
+  a_out_sequential :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_out_rd_en |-> ((i_out_rd_addr == '0) || (i_out_rd_addr == out_next_r)));
+
+  // Ownership: the buffer the outer decoder writes is never read by the CRC
+  // pass or the output
+  a_own_crc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) (dec_writes & crc_rd) == '0);
+  a_own_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (dec_writes & out_rd) == '0);
 `endif
 
 endmodule

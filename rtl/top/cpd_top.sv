@@ -551,6 +551,7 @@ module cpd_top
       .i_srst            (srst),
       .i_dec_wr_en       (dec_wr_en),
       .i_dec_wr_buf      (dec_wr_buf),
+      .i_dec_rate        (outer_rate),
       .i_dec_wr_word     (dec_wr_word),
       .i_dec_wr_data     (dec_wr_data),
       .i_take            (dbuf_take),
