@@ -150,6 +150,7 @@ module cpd_dbuf
   logic [ENGINES-1:0][DEC_WORD_W-1:0] stage_r;
   logic                               stage_buf_r;
   logic [ FILL_W-1:0]                 stage_bits_r;
+  logic [  POS_W-1:0]                 stage_seg_r;
   logic [  POS_W-1:0]                 seg_bits;
   logic [  POS_W-1:0]                 word_left;
 
@@ -160,6 +161,7 @@ module cpd_dbuf
     if (i_dec_wr_en) begin
       stage_r      <= i_dec_wr_data;
       stage_buf_r  <= i_dec_wr_buf;
+      stage_seg_r  <= seg_bits;
       stage_bits_r <= (word_left >= POS_W'(WORD_W)) ? FILL_W'(WORD_W) : FILL_W'(word_left);
     end
   end
@@ -219,7 +221,7 @@ module cpd_dbuf
     if (i_dec_wr_en) begin
       drain_pos_r <= POS_W'({i_dec_wr_word, SHIFT_W'(0)});
     end else if (drain_run_r && drain_high) begin
-      drain_pos_r <= drain_pos_r + seg_bits;
+      drain_pos_r <= drain_pos_r + stage_seg_r;
     end
   end
 

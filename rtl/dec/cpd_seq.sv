@@ -46,8 +46,7 @@ module cpd_seq
     ST_OUTER_START = 4'd3,
     ST_OUTER       = 4'd4,
     ST_CRC_START   = 4'd5,
-    ST_CRC         = 4'd6,
-    ST_RESULT      = 4'd7
+    ST_RESULT      = 4'd6
   } state_e;
 
   localparam int RES_DEPTH = DBUFS;
@@ -63,6 +62,7 @@ module cpd_seq
   logic                        res_push;
   logic                        res_pop;
   dec_result_t                 res_new;
+  logic                        fin_pend_r;
 
   assign res_pop     = o_res_valid && i_res_ready;
   assign o_res_valid = (res_count_r != '0);
@@ -124,7 +124,7 @@ module cpd_seq
 
   assign take_idx = !i_dbuf_free[0];
   assign take       = (state_r == ST_IDLE) && i_desc_valid && (|i_dbuf_free)
-                    && (res_count_r != (RES_PTR_W + 1)'(RES_DEPTH));
+                    && ((res_count_r + (RES_PTR_W + 1)'(fin_pend_r)) < (RES_PTR_W + 1)'(RES_DEPTH));
   assign last_iter = (iter_r == iter_max_r);
   assign inner_end  = (state_r == ST_INNER) && (inner_seen_r || i_inner_done)
                     && (!crc_wait_r || crc_seen_r || i_crc_done);
@@ -166,7 +166,7 @@ module cpd_seq
           if (i_inner_done) begin
             inner_seen_r <= 1'b1;
           end
-          if (i_crc_done) begin
+          if (i_crc_done && !fin_pend_r) begin
             crc_seen_r <= 1'b1;
             crc_ok_r   <= i_crc_ok;
           end
@@ -197,15 +197,10 @@ module cpd_seq
           end
         end
 
+        // The final pass runs alongside the next codeword's first inner
+        // phase, which is longer, and pushes the result when it ends.
         ST_CRC_START: begin
-          state_r <= ST_CRC;
-        end
-
-        ST_CRC: begin
-          if (i_crc_done) begin
-            state_r  <= ST_RESULT;
-            crc_ok_r <= i_crc_ok;
-          end
+          state_r <= ST_IDLE;
         end
 
         ST_RESULT: begin
@@ -264,20 +259,51 @@ module cpd_seq
   // ---------------------------------------------------------------------------
   // Result
   // ---------------------------------------------------------------------------
-  assign res_push = (state_r == ST_RESULT);
+  dec_result_t res_now;
+  dec_result_t fin_res_r;
+  logic        fin_push;
 
   always_comb begin
-    res_new            = '0;
-    res_new.dbuf       = dbuf_r;
-    res_new.crc_ok     = crc_ok_r;
-    res_new.early_stop = early_r;
-    res_new.iterations = iter_r;
-    res_new.m_code     = desc_r.m_code;
-    res_new.rate       = desc_r.rate;
-    res_new.burst_num  = desc_r.burst_num;
-    res_new.cw_num     = desc_r.cw_num;
-    res_new.ns         = desc_r.ns;
-    res_new.nb         = desc_r.nb;
+    res_now            = '0;
+    res_now.dbuf       = dbuf_r;
+    res_now.crc_ok     = crc_ok_r;
+    res_now.early_stop = early_r;
+    res_now.iterations = iter_r;
+    res_now.m_code     = desc_r.m_code;
+    res_now.rate       = desc_r.rate;
+    res_now.burst_num  = desc_r.burst_num;
+    res_now.cw_num     = desc_r.cw_num;
+    res_now.ns         = desc_r.ns;
+    res_now.nb         = desc_r.nb;
+  end
+
+  // Final pass in flight
+  assign fin_push = fin_pend_r && i_crc_done;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_srst) begin
+      fin_pend_r <= 1'b0;
+    end else if (state_r == ST_CRC_START) begin
+      fin_pend_r <= 1'b1;
+    end else if (fin_push) begin
+      fin_pend_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_CRC_START) begin
+      fin_res_r <= res_now;
+    end
+  end
+
+  assign res_push = (state_r == ST_RESULT) || fin_push;
+
+  always_comb begin
+    res_new = res_now;
+    if (fin_push) begin
+      res_new        = fin_res_r;
+      res_new.crc_ok = i_crc_ok;
+    end
   end
 
 `ifndef SYNTHESIS
@@ -298,6 +324,12 @@ module cpd_seq
   a_iter_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
     (state_r != ST_IDLE) |-> (iter_r != '0) && (iter_r <= ITER_W'(MAX_ITER)));
+  a_final_pass_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+    (o_crc_start && (state_r != ST_CRC_START)) |-> !fin_pend_r);
+  a_final_push_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+    fin_push |-> (state_r != ST_RESULT));
   a_hb_free_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) o_hb_free |=> !o_hb_free);
 `endif
