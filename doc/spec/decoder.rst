@@ -263,3 +263,66 @@ b[K−1].
 
 The decoder frees a codeword's count buffers after its last inner phase and
 takes the next codeword only when a decision buffer is free.
+
+Decision buffers
+^^^^^^^^^^^^^^^^
+
+There are two decision buffers, and each is one 1R1W RAM behind the RAM
+wrapper. A buffer holds the decisions as decoded, still scrambled, in
+codeword order. The decision of step t is bit t mod 64 of word t div 64,
+where t = e·S + local step for engine e and segment length S. No other copy
+of the decisions exists. The buffers are listed in the following table.
+
+=================== ============================================
+Property            Value
+=================== ============================================
+Buffers             2
+Words               175 of 64 bits, 11,200 bits a buffer
+Words used          88, 132 and 175 at rates 1/3, 1/2 and 2/3
+Synthesis           3 fakeregfile_64x64 a buffer
+=================== ============================================
+
+Each outer engine collects the decisions of two windows in a 64-bit word,
+local steps 64·k to 64·k + 63, and the 16 engines hand their words over
+together at the end of every second window slot and at the end of the
+phase. The words are held in one staging register an engine. Because a
+segment starts at bit e·S, which is not a multiple of 64, the word of
+engine e lands in two neighbouring RAM words. The drain therefore takes the
+engines in order and makes two masked read-modify-writes for each, one for
+each RAM word, which leaves the bits of the neighbouring step words and
+segments as they are. A drain takes 32 cycles and its last write completes
+3 cycles later. Hand-overs are at least 32 cycles apart, so a drain always
+ends before the next one starts, and the last drain of a phase ends about
+35 cycles after the phase.
+
+The CRC pass starts with the next inner phase, or after the last outer
+phase, and waits until the drain of its buffer has ended. It then reads
+words 0 to ceil((K+32)/64) − 1 at one word a cycle, XORs each with the next
+64 bits of s[k], masks the bits past K+31 and steps the CRC register by 64
+bits a cycle. At rate 2/3 a final pass ends about 211 cycles after it starts,
+of which about 33 are spent waiting for the drain.
+
+The output reads the words of a record in order from word 0, one a cycle,
+with a latency of 2 cycles. Each word is descrambled with the same sequence
+s[k], restarted at word 0, and bits past K−1 read as zero.
+
+The final CRC pass of a codeword runs alongside the next codeword's first
+inner phase. After the last outer phase the sequencer starts the pass and
+returns to idle, so it can take the next codeword if the other decision
+buffer is free and the result queue has room. The result is queued when the
+pass ends. The next codeword's first CRC pass cannot start before its
+second inner phase, more than 700 cycles later, so the two passes never
+meet. The decoder busy counter counts the cycles in which the sequencer
+holds a codeword and not the final pass.
+
+Ownership
+^^^^^^^^^
+
+A decision buffer is free, owned by the decoder, or held by the output. The
+decoder takes a free buffer with a codeword, writes it in its outer phases
+and reads it in its CRC passes, and passes it to the output with the result.
+The output holds it from the start of the record and frees it after the
+last beat. The buffer that the decoder writes, at the hand-over or in a
+drain, is never the one that the CRC pass or the output reads in the same
+cycle. A soft reset frees every buffer except one held by a record that has
+started.

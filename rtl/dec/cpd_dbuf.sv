@@ -448,15 +448,25 @@ module cpd_dbuf
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-`ifndef SYNTHESIS
+  // Buffers that the outer decoder writes, through the staging or the drain
   logic [DBUFS-1:0] dec_writes;
-  logic [DB_ADDR_W-1:0] out_next_r;
 
   always_comb begin
     for (int b = 0; b < DBUFS; b++) begin
       dec_writes[b] = drain_busy[b] || (i_dec_wr_en && (i_dec_wr_buf == 1'(b)));
     end
   end
+
+`ifdef FORMAL
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      a_own_imm : assert ((dec_writes & (crc_rd | out_rd)) == '0);
+    end
+  end
+`endif
+
+`ifndef SYNTHESIS
+  logic [DB_ADDR_W-1:0] out_next_r;
 
   always_ff @(posedge i_clk) begin
     if (i_out_rd_en) begin
@@ -498,7 +508,7 @@ module cpd_dbuf
   // Ownership: the buffer the outer decoder writes is never read by the CRC
   // pass or the output
   a_own_crc :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) (dec_writes & crc_rd) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (dec_writes & crc_rd) == '0);
   a_own_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (dec_writes & out_rd) == '0);
 `endif

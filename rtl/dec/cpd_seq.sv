@@ -127,7 +127,7 @@ module cpd_seq
                     && ((res_count_r + (RES_PTR_W + 1)'(fin_pend_r)) < (RES_PTR_W + 1)'(RES_DEPTH));
   assign last_iter = (iter_r == iter_max_r);
   assign inner_end  = (state_r == ST_INNER) && (inner_seen_r || i_inner_done)
-                    && (!crc_wait_r || crc_seen_r || i_crc_done);
+                    && (!crc_wait_r || crc_seen_r || i_crc_done) && !fin_pend_r;
   assign stop_early = crc_wait_r && (crc_seen_r ? crc_ok_r : i_crc_ok);
 
   always_ff @(posedge i_clk) begin
@@ -198,7 +198,8 @@ module cpd_seq
         end
 
         // The final pass runs alongside the next codeword's first inner
-        // phase, which is longer, and pushes the result when it ends.
+        // phase and pushes the result when it ends. That inner phase ends
+        // only after the pass, so no other pass can start meanwhile.
         ST_CRC_START: begin
           state_r <= ST_IDLE;
         end

@@ -1,0 +1,229 @@
+// =============================================================================
+// cpd_dbuf_own_formal.sv : decision buffer ownership proof harness
+// =============================================================================
+
+module cpd_dbuf_own_formal
+  import cpd_pkg::*;
+  import cpd_ctl_pkg::*;
+#(
+    localparam int DEC_WORD_W      = 2 * WIN_LEN,
+    localparam int DEC_SEG_WORDS   = (DEC_BITS_MAX / ENGINES + DEC_WORD_W - 1) / DEC_WORD_W,
+    localparam int DEC_WORD_ADDR_W = $clog2(DEC_SEG_WORDS),
+    localparam int GAP_W           = 6
+) (
+    input logic                       i_clk,
+    input logic                       i_srst,
+    input logic                       i_desc_valid,
+    input cw_desc_t                   i_desc,
+    input logic                       i_es_en,
+    input logic         [ITER_W-1:0]  i_iter_max,
+    input logic                       i_inner_done,
+    input logic                       i_outer_done,
+    input logic                       i_dec_wr_en,
+    input logic [DEC_WORD_ADDR_W-1:0] i_dec_wr_word,
+    input logic                       i_head_valid,
+    input queue_entry_t               i_head,
+    input logic                       i_axis_tready,
+    input logic                       i_crc_ok
+);
+
+  // ---------------------------------------------------------------------------
+  // Reset in the first cycle only
+  // ---------------------------------------------------------------------------
+  logic init_r = 1'b1;
+  logic rst_n;
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+  end
+
+  assign rst_n = !init_r;
+
+  // ---------------------------------------------------------------------------
+  // Design
+  // ---------------------------------------------------------------------------
+  // The CRC result reaching the sequencer is a free input. With free RAM data
+  // it is free anyway, and this keeps the CRC data path out of the proof.
+  logic                                    res_valid;
+  dec_result_t                             res;
+  logic                                    res_ready;
+  logic                                    inner_start;
+  logic                                    outer_start;
+  rate_e                                   outer_rate;
+  logic                                    outer_dbuf;
+  logic        [  DBUFS-1:0]               dbuf_free;
+  logic                                    dbuf_take;
+  logic                                    dbuf_take_idx;
+  logic                                    crc_start;
+  logic                                    crc_buf;
+  rate_e                                   crc_rate;
+  logic                                    crc_busy;
+  logic                                    crc_done;
+  logic                                    out_rd_en;
+  logic                                    out_rd_buf;
+  logic        [DB_ADDR_W-1:0]             out_rd_addr;
+  logic        [AXIS_DATA_W-1:0]           out_rd_data;
+  logic                                    release_en;
+  logic                                    release_idx;
+  logic        [  DBUFS-1:0]               hold;
+  logic        [ENGINES-1:0][DEC_WORD_W-1:0] dec_wr_data;
+
+  // Outputs that only feed data paths
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                    hb_free;
+  logic                                    dec_busy;
+  m_code_e                                 inner_m_code;
+  logic                                    inner_first;
+  metric_table_t                           inner_metric;
+  logic                                    outer_first;
+  logic                                    sel_outer;
+  logic                                    pop;
+  logic                                    tvalid;
+  logic        [AXIS_DATA_W-1:0]           tdata;
+  logic                                    tlast;
+  logic                                    tuser;
+  logic                                    out_busy;
+  logic                                    cnt_decoded;
+  logic                                    cnt_passed;
+  logic                                    cnt_failed;
+  logic        [     ITER_W-1:0]           cnt_iterations;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign dec_wr_data = '0;
+
+  cpd_seq u_seq (
+      .i_clk             (i_clk),
+      .i_rst_n           (rst_n),
+      .i_srst            (i_srst),
+      .i_desc_valid      (i_desc_valid),
+      .i_desc            (i_desc),
+      .o_desc_ready      (),
+      .o_hb_free         (hb_free),
+      .i_es_en           (i_es_en),
+      .i_iter_max        (i_iter_max),
+      .o_res_valid       (res_valid),
+      .o_res             (res),
+      .i_res_ready       (res_ready),
+      .o_dec_busy        (dec_busy),
+      .o_inner_start     (inner_start),
+      .o_inner_m_code    (inner_m_code),
+      .o_inner_first_iter(inner_first),
+      .o_inner_metric    (inner_metric),
+      .i_inner_done      (i_inner_done),
+      .o_outer_start     (outer_start),
+      .o_outer_rate      (outer_rate),
+      .o_outer_first_iter(outer_first),
+      .o_outer_dbuf      (outer_dbuf),
+      .i_outer_done      (i_outer_done),
+      .o_sel_outer       (sel_outer),
+      .i_dbuf_free       (dbuf_free),
+      .o_dbuf_take       (dbuf_take),
+      .o_dbuf_take_idx   (dbuf_take_idx),
+      .o_crc_start       (crc_start),
+      .o_crc_buf         (crc_buf),
+      .o_crc_rate        (crc_rate),
+      .i_crc_done        (crc_done),
+      .i_crc_ok          (i_crc_ok)
+  );
+
+  cpd_dbuf u_dbuf (
+      .i_clk             (i_clk),
+      .i_rst_n           (rst_n),
+      .i_srst            (i_srst),
+      .i_dec_wr_en       (i_dec_wr_en),
+      .i_dec_wr_buf      (outer_dbuf),
+      .i_dec_rate        (outer_rate),
+      .i_dec_wr_word     (i_dec_wr_word),
+      .i_dec_wr_data     (dec_wr_data),
+      .i_take            (dbuf_take),
+      .i_take_idx        (dbuf_take_idx),
+      .o_free            (dbuf_free),
+      .i_dbuf_release    (release_en),
+      .i_dbuf_release_idx(release_idx),
+      .i_dbuf_hold       (hold),
+      .i_crc_start       (crc_start),
+      .i_crc_buf         (crc_buf),
+      .i_crc_rate        (crc_rate),
+      .o_crc_busy        (crc_busy),
+      .o_crc_done        (crc_done),
+      .o_crc_ok          (),
+      .i_out_rd_en       (out_rd_en),
+      .i_out_rd_buf      (out_rd_buf),
+      .i_out_rd_addr     (out_rd_addr),
+      .o_out_rd_data     (out_rd_data)
+  );
+
+  cpd_ctl_out u_out (
+      .i_clk           (i_clk),
+      .i_rst_n         (rst_n),
+      .i_srst          (i_srst),
+      .i_head_valid    (i_head_valid),
+      .i_head          (i_head),
+      .o_pop           (pop),
+      .i_res_valid     (res_valid),
+      .i_res           (res),
+      .o_res_ready     (res_ready),
+      .o_rd_en         (out_rd_en),
+      .o_rd_buf        (out_rd_buf),
+      .o_rd_addr       (out_rd_addr),
+      .i_rd_data       (out_rd_data),
+      .o_release       (release_en),
+      .o_release_idx   (release_idx),
+      .o_hold          (hold),
+      .o_axis_tvalid   (tvalid),
+      .i_axis_tready   (i_axis_tready),
+      .o_axis_tdata    (tdata),
+      .o_axis_tlast    (tlast),
+      .o_axis_tuser    (tuser),
+      .o_busy          (out_busy),
+      .o_cnt_decoded   (cnt_decoded),
+      .o_cnt_crc_passed(cnt_passed),
+      .o_cnt_crc_failed(cnt_failed),
+      .o_cnt_iterations(cnt_iterations)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Phase stand-ins
+  // ---------------------------------------------------------------------------
+  // A phase ends at any time after its start, and the outer phase writes
+  // engine words at any time while it runs, at least 32 cycles apart as the
+  // window schedule spaces them. Both phases stop on a soft reset.
+  logic             inner_run_r;
+  logic             outer_run_r;
+  logic [GAP_W-1:0] gap_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n || i_srst) begin
+      inner_run_r <= 1'b0;
+      outer_run_r <= 1'b0;
+      gap_r       <= '1;
+    end else begin
+      if (inner_start) begin
+        inner_run_r <= 1'b1;
+      end else if (i_inner_done) begin
+        inner_run_r <= 1'b0;
+      end
+      if (outer_start) begin
+        outer_run_r <= 1'b1;
+      end else if (i_outer_done) begin
+        outer_run_r <= 1'b0;
+      end
+      if (i_dec_wr_en) begin
+        gap_r <= '0;
+      end else if (gap_r != '1) begin
+        gap_r <= gap_r + GAP_W'(1);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assume (!i_inner_done || inner_run_r);
+      assume (!i_outer_done || outer_run_r);
+      assume (!i_dec_wr_en || (outer_run_r && (gap_r >= GAP_W'(2 * ENGINES - 1))));
+      assume (int'(i_dec_wr_word) < DEC_SEG_WORDS);
+      assume (i_desc.rate != RATE_RSV);
+    end
+  end
+
+endmodule
