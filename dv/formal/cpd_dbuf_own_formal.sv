@@ -226,4 +226,96 @@ module cpd_dbuf_own_formal
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Supporting invariants
+  // ---------------------------------------------------------------------------
+  // Proved along with the ownership assertion in cpd_dbuf, which they make
+  // inductive sooner. State codes are those of cpd_seq.
+  localparam logic [3:0] SEQ_IDLE = 4'd0;
+  localparam logic [3:0] SEQ_INNER_START = 4'd1;
+  localparam logic [3:0] SEQ_INNER = 4'd2;
+  localparam logic [3:0] SEQ_OUTER = 4'd4;
+
+  logic [      3:0] seq_state;
+  logic             seq_busy;
+  logic             seq_buf;
+  logic             fin_pend;
+  logic             fin_buf;
+  logic [DBUFS-1:0] owned;
+  logic [DBUFS-1:0] drain_busy;
+  logic             crc_active;
+  logic             crc_buf_q;
+
+  assign seq_state  = 4'(u_seq.state_r);
+  assign seq_busy   = seq_state != SEQ_IDLE;
+  assign seq_buf    = u_seq.dbuf_r;
+  assign fin_pend   = u_seq.fin_pend_r;
+  assign fin_buf    = u_seq.fin_res_r.dbuf;
+  assign owned      = u_dbuf.owned_r;
+  assign drain_busy = u_dbuf.drain_busy;
+  assign crc_active = crc_busy || u_dbuf.pass_wait_r || u_dbuf.rd_run_r;
+  assign crc_buf_q  = u_dbuf.crc_buf_r;
+
+  // Buffers with a read or a release still to come in the output stage
+  logic [DBUFS-1:0] out_pending;
+
+  always_comb begin
+    out_pending = '0;
+    if (u_out.data_active_r) begin
+      out_pending[u_out.rd_buf_r] = 1'b1;
+    end
+    for (int s = 0; s < DB_RD_LAT; s++) begin
+      if (u_out.pipe_valid_r[s] && u_out.pipe_beat_r[s].release_buf) begin
+        out_pending[u_out.pipe_beat_r[s].buf_idx] = 1'b1;
+      end
+    end
+    for (int i = 0; i < OUT_FIFO_DEPTH; i++) begin
+      if ((OUT_LEVEL_W'(OUT_FIFO_PTR_W'(i) - u_out.fifo_rd_r) < u_out.fifo_level_r)
+          && u_out.fifo_r[i].release_buf) begin
+        out_pending[u_out.fifo_r[i].buf_idx] = 1'b1;
+      end
+    end
+    if (u_out.release_r) begin
+      out_pending[u_out.release_idx_r] = 1'b1;
+    end
+  end
+
+  // Results queued in the sequencer
+  logic [DBUFS-1:0] queue_valid;
+  logic [DBUFS-1:0] queue_buf;
+  logic [DBUFS-1:0] queue_clear;
+
+  always_comb begin
+    for (int i = 0; i < DBUFS; i++) begin
+      queue_valid[i] = (u_seq.res_count_r == 2'd2)
+                    || ((u_seq.res_count_r == 2'd1) && (u_seq.res_rd_ptr_r == 1'(i)));
+      queue_buf[i] = u_seq.res_mem_r[i].dbuf;
+      queue_clear[i] = owned[queue_buf[i]] && !hold[queue_buf[i]] && !out_pending[queue_buf[i]]
+                    && !(seq_busy && (queue_buf[i] == seq_buf))
+                    && !(fin_pend && (queue_buf[i] == fin_buf)) && !drain_busy[queue_buf[i]]
+                    && !(crc_active && (queue_buf[i] == crc_buf_q));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rst_n) begin
+      a_out_pending : assert ((out_pending & ~hold) == '0);
+      a_queue_clear : assert ((queue_valid & ~queue_clear) == '0);
+      a_queue_distinct : assert ((queue_valid != 2'b11) || (queue_buf[0] != queue_buf[1]));
+      a_hold_owned : assert ((hold & ~owned) == '0);
+      a_drain_owned : assert ((drain_busy & (~owned | hold)) == '0);
+      a_out_held : assert (!u_out.data_active_r || hold[u_out.rd_buf_r]);
+      a_seq_owned : assert (!seq_busy || (owned[seq_buf] && !hold[seq_buf]));
+      a_outer_state : assert (!outer_run_r || (seq_state == SEQ_OUTER));
+      a_crc_owned : assert (!crc_active || (owned[crc_buf_q] && !hold[crc_buf_q]));
+      a_crc_mid : assert (!crc_active || fin_pend || ((seq_state == SEQ_INNER) && (crc_buf_q == seq_buf)));
+      a_fin_state : assert (!fin_pend || (seq_state == SEQ_IDLE) || (seq_state == SEQ_INNER_START)
+                            || (seq_state == SEQ_INNER));
+      a_fin_pass : assert (!fin_pend || ((crc_busy || crc_done) && (crc_buf_q == fin_buf)));
+      a_fin_other : assert (!fin_pend || !seq_busy || (seq_buf != fin_buf));
+      a_drain_dec : assert (!drain_busy[0] || (seq_busy && !seq_buf) || (fin_pend && !fin_buf));
+      a_drain_dec1 : assert (!drain_busy[1] || (seq_busy && seq_buf) || (fin_pend && fin_buf));
+    end
+  end
+
 endmodule

@@ -47,12 +47,17 @@ module cpd_dbuf
   // Ownership
   // ---------------------------------------------------------------------------
   logic [DBUFS-1:0] owned_r;
+  logic [DBUFS-1:0] release_bits;
 
+  assign release_bits = i_dbuf_release ? DBUFS'(1) << i_dbuf_release_idx : '0;
+
+  // A soft reset lasts several cycles and the record that outlives it can
+  // end within them, so its release is taken here as well.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       owned_r <= '0;
     end else if (i_srst) begin
-      owned_r <= owned_r & i_dbuf_hold;
+      owned_r <= owned_r & i_dbuf_hold & ~release_bits;
     end else begin
       if (i_take) begin
         owned_r[i_take_idx] <= 1'b1;

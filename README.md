@@ -118,7 +118,7 @@ Storage against the plan's budget is given below.
 |---|---|---|
 | Count buffers | 2,457,600 | 2,457,600 in 64 RAMs of 300 x 128 |
 | LLR memory | 100,800 | 100,800 in 96 lane RAMs of 175 x 6, flops |
-| Decision buffers | 22,400 | 44,928, raw decisions in flops and a descrambled copy in macros |
+| Decision buffers | 22,400 | 22,400 in 2 RAMs of 175 x 64 (6 fakeregfile_64x64), plus 16 staging words of 64 bits in flops |
 | Window buffers and boundary metrics | about 140,000 | about 124,000 from the RTL (outer 59,712 in flops, inner 64,512 in shared RAMs), plus the inner boundary metrics |
 | Fold bins | about 7,200 | 9 x 80 bins in registers, not measured |
 
@@ -138,13 +138,10 @@ The list below holds the misses, weaknesses and unbuilt parts.
 - cpd_outer and cpd_llrmem keep about 160 kbit in flops, because arrays of
   4,096 bits or less stay out of macros, which makes each over 500,000
   cells. A layout of the full design will need them in RAM macros.
-- The decision buffers hold 44,928 bits against a budget of 22,400.
 - The count buffers map onto 384 fakeram7_128x64 tiles, under a cap of 8
   macros an array. Two fakeram_256x128 an array would give 128 macros at
   about 30% more macro area. Read data of a mapped single-port RAM after a
   write is undefined in the macro model. No consumer relies on it.
-- The final CRC pass of a codeword does not overlap the next codeword's
-  first inner phase, which costs about 190 cycles a codeword of occupancy.
 - The tracking target is met at the acceptance seed in every case. Over
   seeds 2 to 5 one acquisition case at M=128 reaches 0.034 slot and the
   short forced cases reach 0.038 slot.
