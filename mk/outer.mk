@@ -91,14 +91,14 @@ formal-pi:
 # -----------------------------------------------------------------------------
 # Decision buffer ownership
 # -----------------------------------------------------------------------------
-# Unbounded proof with abc pdr on the sequencer, the decision buffers and the
-# output stage, with free RAM data and a free CRC result
+# Unbounded proof by k-induction of depth 4 on the sequencer, the decision
+# buffers and the output stage, with free RAM data and a free CRC result
 TESTS += formal-dbuf
 
 .PHONY: formal-dbuf
 
 formal-dbuf:
 	@mkdir -p $(OUTER_BUILD)/formal
-	TMPDIR=/tmp sby -f -d $(OUTER_BUILD)/formal/dbuf_own dv/formal/cpd_dbuf_own.sby prove > /dev/null; \
+	TMPDIR=/tmp sby -f -d $(OUTER_BUILD)/formal/dbuf_own dv/formal/cpd_dbuf_own.sby > /dev/null; \
 	  tail -1 $(OUTER_BUILD)/formal/dbuf_own/logfile.txt; \
 	  grep -q "DONE (PASS" $(OUTER_BUILD)/formal/dbuf_own/logfile.txt

@@ -1,15 +1,9 @@
-[tasks]
-prove
-bmc
-
 [options]
-prove: mode prove
-bmc: mode bmc
-bmc: depth 60
+mode prove
+depth 4
 
 [engines]
-prove: abc pdr
-bmc: smtbmc yices
+smtbmc yices
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS --top cpd_dbuf_own_formal cpd_pkg.sv cpd_ctl_pkg.sv cpd_dbuf_own_ram.sv cpd_seq.sv cpd_dbuf.sv cpd_ctl_out.sv cpd_dbuf_own_formal.sv

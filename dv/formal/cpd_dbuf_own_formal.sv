@@ -11,20 +11,20 @@ module cpd_dbuf_own_formal
     localparam int DEC_WORD_ADDR_W = $clog2(DEC_SEG_WORDS),
     localparam int GAP_W           = 6
 ) (
-    input logic                       i_clk,
-    input logic                       i_srst,
-    input logic                       i_desc_valid,
-    input cw_desc_t                   i_desc,
-    input logic                       i_es_en,
-    input logic         [ITER_W-1:0]  i_iter_max,
-    input logic                       i_inner_done,
-    input logic                       i_outer_done,
-    input logic                       i_dec_wr_en,
-    input logic [DEC_WORD_ADDR_W-1:0] i_dec_wr_word,
-    input logic                       i_head_valid,
-    input queue_entry_t               i_head,
-    input logic                       i_axis_tready,
-    input logic                       i_crc_ok
+    input logic                               i_clk,
+    input logic                               i_srst,
+    input logic                               i_desc_valid,
+    input cw_desc_t                           i_desc,
+    input logic                               i_es_en,
+    input logic         [         ITER_W-1:0] i_iter_max,
+    input logic                               i_inner_done,
+    input logic                               i_outer_done,
+    input logic                               i_dec_wr_en,
+    input logic         [DEC_WORD_ADDR_W-1:0] i_dec_wr_word,
+    input logic                               i_head_valid,
+    input queue_entry_t                       i_head,
+    input logic                               i_axis_tready,
+    input logic                               i_crc_ok
 );
 
   // ---------------------------------------------------------------------------
@@ -44,49 +44,49 @@ module cpd_dbuf_own_formal
   // ---------------------------------------------------------------------------
   // The CRC result reaching the sequencer is a free input. With free RAM data
   // it is free anyway, and this keeps the CRC data path out of the proof.
-  logic                                    res_valid;
-  dec_result_t                             res;
-  logic                                    res_ready;
-  logic                                    inner_start;
-  logic                                    outer_start;
-  rate_e                                   outer_rate;
-  logic                                    outer_dbuf;
-  logic        [  DBUFS-1:0]               dbuf_free;
-  logic                                    dbuf_take;
-  logic                                    dbuf_take_idx;
-  logic                                    crc_start;
-  logic                                    crc_buf;
-  rate_e                                   crc_rate;
-  logic                                    crc_busy;
-  logic                                    crc_done;
-  logic                                    out_rd_en;
-  logic                                    out_rd_buf;
-  logic        [DB_ADDR_W-1:0]             out_rd_addr;
-  logic        [AXIS_DATA_W-1:0]           out_rd_data;
-  logic                                    release_en;
-  logic                                    release_idx;
-  logic        [  DBUFS-1:0]               hold;
-  logic        [ENGINES-1:0][DEC_WORD_W-1:0] dec_wr_data;
+  logic                                            res_valid;
+  dec_result_t                                     res;
+  logic                                            res_ready;
+  logic                                            inner_start;
+  logic                                            outer_start;
+  rate_e                                           outer_rate;
+  logic                                            outer_dbuf;
+  logic          [      DBUFS-1:0]                 dbuf_free;
+  logic                                            dbuf_take;
+  logic                                            dbuf_take_idx;
+  logic                                            crc_start;
+  logic                                            crc_buf;
+  rate_e                                           crc_rate;
+  logic                                            crc_busy;
+  logic                                            crc_done;
+  logic                                            out_rd_en;
+  logic                                            out_rd_buf;
+  logic          [  DB_ADDR_W-1:0]                 out_rd_addr;
+  logic          [AXIS_DATA_W-1:0]                 out_rd_data;
+  logic                                            release_en;
+  logic                                            release_idx;
+  logic          [      DBUFS-1:0]                 hold;
+  logic          [    ENGINES-1:0][DEC_WORD_W-1:0] dec_wr_data;
 
   // Outputs that only feed data paths
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                    hb_free;
-  logic                                    dec_busy;
-  m_code_e                                 inner_m_code;
-  logic                                    inner_first;
-  metric_table_t                           inner_metric;
-  logic                                    outer_first;
-  logic                                    sel_outer;
-  logic                                    pop;
-  logic                                    tvalid;
-  logic        [AXIS_DATA_W-1:0]           tdata;
-  logic                                    tlast;
-  logic                                    tuser;
-  logic                                    out_busy;
-  logic                                    cnt_decoded;
-  logic                                    cnt_passed;
-  logic                                    cnt_failed;
-  logic        [     ITER_W-1:0]           cnt_iterations;
+  logic                                            hb_free;
+  logic                                            dec_busy;
+  m_code_e                                         inner_m_code;
+  logic                                            inner_first;
+  metric_table_t                                   inner_metric;
+  logic                                            outer_first;
+  logic                                            sel_outer;
+  logic                                            pop;
+  logic                                            tvalid;
+  logic          [AXIS_DATA_W-1:0]                 tdata;
+  logic                                            tlast;
+  logic                                            tuser;
+  logic                                            out_busy;
+  logic                                            cnt_decoded;
+  logic                                            cnt_passed;
+  logic                                            cnt_failed;
+  logic          [     ITER_W-1:0]                 cnt_iterations;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign dec_wr_data = '0;
@@ -235,6 +235,7 @@ module cpd_dbuf_own_formal
   localparam logic [3:0] SEQ_INNER_START = 4'd1;
   localparam logic [3:0] SEQ_INNER = 4'd2;
   localparam logic [3:0] SEQ_OUTER = 4'd4;
+  localparam logic [3:0] SEQ_RESULT = 4'd6;
 
   logic [      3:0] seq_state;
   logic             seq_busy;
@@ -256,27 +257,37 @@ module cpd_dbuf_own_formal
   assign crc_active = crc_busy || u_dbuf.pass_wait_r || u_dbuf.rd_run_r;
   assign crc_buf_q  = u_dbuf.crc_buf_r;
 
-  // Buffers with a read or a release still to come in the output stage
-  logic [DBUFS-1:0] out_pending;
+  // Buffers with a read or a release still to come in the output stage, and
+  // how many records each has there
+  logic [         DBUFS-1:0] out_pending;
+  int                        out_tokens  [         DBUFS];
+  logic [OUT_FIFO_PTR_W-1:0] fifo_age    [OUT_FIFO_DEPTH];
 
   always_comb begin
-    out_pending = '0;
-    if (u_out.data_active_r) begin
-      out_pending[u_out.rd_buf_r] = 1'b1;
-    end
-    for (int s = 0; s < DB_RD_LAT; s++) begin
-      if (u_out.pipe_valid_r[s] && u_out.pipe_beat_r[s].release_buf) begin
-        out_pending[u_out.pipe_beat_r[s].buf_idx] = 1'b1;
-      end
-    end
     for (int i = 0; i < OUT_FIFO_DEPTH; i++) begin
-      if ((OUT_LEVEL_W'(OUT_FIFO_PTR_W'(i) - u_out.fifo_rd_r) < u_out.fifo_level_r)
-          && u_out.fifo_r[i].release_buf) begin
-        out_pending[u_out.fifo_r[i].buf_idx] = 1'b1;
-      end
+      fifo_age[i] = OUT_FIFO_PTR_W'(i) - u_out.fifo_rd_r;
     end
-    if (u_out.release_r) begin
-      out_pending[u_out.release_idx_r] = 1'b1;
+    for (int b = 0; b < DBUFS; b++) begin
+      out_tokens[b] = 0;
+      if (u_out.data_active_r && (u_out.rd_buf_r == 1'(b))) begin
+        out_tokens[b]++;
+      end
+      for (int s = 0; s < DB_RD_LAT; s++) begin
+        if (u_out.pipe_valid_r[s] && u_out.pipe_beat_r[s].release_buf
+            && (u_out.pipe_beat_r[s].buf_idx == 1'(b))) begin
+          out_tokens[b]++;
+        end
+      end
+      for (int i = 0; i < OUT_FIFO_DEPTH; i++) begin
+        if ((OUT_LEVEL_W'(fifo_age[i]) < u_out.fifo_level_r)
+            && u_out.fifo_r[i].release_buf && (u_out.fifo_r[i].buf_idx == 1'(b))) begin
+          out_tokens[b]++;
+        end
+      end
+      if (u_out.release_r && (u_out.release_idx_r == 1'(b))) begin
+        out_tokens[b]++;
+      end
+      out_pending[b] = out_tokens[b] != 0;
     end
   end
 
@@ -297,24 +308,57 @@ module cpd_dbuf_own_formal
     end
   end
 
+  // Every invariant in one assertion, so the proof can use all of them as
+  // the induction hypothesis of each
+  logic pass_started;
+  logic inv_ok;
+
+  assign pass_started = (crc_busy && !u_dbuf.pass_wait_r) || crc_done;
+
+  localparam int INVS = 32;
+
+  logic [INVS-1:0] inv;
+
+  always_comb begin
+    inv[0] = ((out_pending & ~hold) == '0);
+    inv[1] = ((queue_valid & ~queue_clear) == '0);
+    inv[2] = ((queue_valid != 2'b11) || (queue_buf[0] != queue_buf[1]));
+    inv[3] = ((hold & ~owned) == '0);
+    inv[4] = ((drain_busy & (~owned | hold)) == '0);
+    inv[5] = (!u_out.data_active_r || hold[u_out.rd_buf_r]);
+    inv[6] = (!seq_busy || (owned[seq_buf] && !hold[seq_buf]));
+    inv[7] = (!outer_run_r || (seq_state == SEQ_OUTER));
+    inv[8] = (!crc_active || (owned[crc_buf_q] && !hold[crc_buf_q]));
+    inv[9] = (!crc_active || fin_pend || ((seq_state == SEQ_INNER) && u_seq.crc_wait_r && !u_seq.crc_seen_r && (crc_buf_q == seq_buf)));
+    inv[10] = (!fin_pend || (seq_state == SEQ_IDLE) || (seq_state == SEQ_INNER_START) || (seq_state == SEQ_INNER));
+    inv[11] = (!fin_pend || ((crc_busy || crc_done) && (crc_buf_q == fin_buf)));
+    inv[12] = (!fin_pend || !seq_busy || (seq_buf != fin_buf));
+    inv[13] = (!drain_busy[seq_buf] || seq_busy || (fin_pend && (fin_buf == seq_buf)));
+    inv[14] = (!drain_busy[!seq_buf] || (fin_pend && (fin_buf == !seq_buf)));
+    inv[15] = (!pass_started || !drain_busy[crc_buf_q]);
+    inv[16] = (!(seq_state == SEQ_INNER && u_seq.crc_seen_r) || !drain_busy[seq_buf]);
+    inv[17] = (!(seq_state == SEQ_RESULT) || !drain_busy[seq_buf]);
+    inv[18] = (u_out.fifo_wr_r == (u_out.fifo_rd_r + OUT_FIFO_PTR_W'(u_out.fifo_level_r)));
+    inv[19] = ((int'(u_out.fifo_level_r) + int'(u_out.inflight)) <= OUT_FIFO_DEPTH);
+    inv[20] = (u_seq.res_wr_ptr_r == (u_seq.res_rd_ptr_r + 1'(u_seq.res_count_r)));
+    inv[21] = (u_seq.res_count_r <= 2'd2);
+    inv[22] = (!u_dbuf.pass_wait_r || (crc_busy && !u_dbuf.rd_run_r && !u_dbuf.ld_valid_r && !u_dbuf.wd_valid_r));
+    inv[23] = (!u_dbuf.rd_run_r || crc_busy);
+    inv[24] = (!u_dbuf.ld_valid_r || crc_busy);
+    inv[25] = (!u_dbuf.wd_valid_r || crc_busy);
+    inv[26] = (!u_dbuf.ld_last_r || (u_dbuf.ld_valid_r && !u_dbuf.rd_run_r));
+    inv[27] = (!u_dbuf.wd_last_r || (u_dbuf.wd_valid_r && !u_dbuf.rd_run_r && !u_dbuf.ld_valid_r));
+    inv[28] = (!crc_done || !crc_busy);
+    inv[29] = (!u_dbuf.drain_run_r || (gap_r == GAP_W'(u_dbuf.drain_cnt_r)));
+    inv[31] = (out_tokens[0] <= 1) && (out_tokens[1] <= 1);
+    inv[30] = ((u_dbuf.dec_writes & (u_dbuf.crc_rd | u_dbuf.out_rd)) == '0);
+  end
+
+  assign inv_ok = &inv;
+
   always_ff @(posedge i_clk) begin
     if (rst_n) begin
-      a_out_pending : assert ((out_pending & ~hold) == '0);
-      a_queue_clear : assert ((queue_valid & ~queue_clear) == '0);
-      a_queue_distinct : assert ((queue_valid != 2'b11) || (queue_buf[0] != queue_buf[1]));
-      a_hold_owned : assert ((hold & ~owned) == '0);
-      a_drain_owned : assert ((drain_busy & (~owned | hold)) == '0);
-      a_out_held : assert (!u_out.data_active_r || hold[u_out.rd_buf_r]);
-      a_seq_owned : assert (!seq_busy || (owned[seq_buf] && !hold[seq_buf]));
-      a_outer_state : assert (!outer_run_r || (seq_state == SEQ_OUTER));
-      a_crc_owned : assert (!crc_active || (owned[crc_buf_q] && !hold[crc_buf_q]));
-      a_crc_mid : assert (!crc_active || fin_pend || ((seq_state == SEQ_INNER) && (crc_buf_q == seq_buf)));
-      a_fin_state : assert (!fin_pend || (seq_state == SEQ_IDLE) || (seq_state == SEQ_INNER_START)
-                            || (seq_state == SEQ_INNER));
-      a_fin_pass : assert (!fin_pend || ((crc_busy || crc_done) && (crc_buf_q == fin_buf)));
-      a_fin_other : assert (!fin_pend || !seq_busy || (seq_buf != fin_buf));
-      a_drain_dec : assert (!drain_busy[0] || (seq_busy && !seq_buf) || (fin_pend && !fin_buf));
-      a_drain_dec1 : assert (!drain_busy[1] || (seq_busy && seq_buf) || (fin_pend && fin_buf));
+      a_invariants : assert (inv_ok);
     end
   end
 
