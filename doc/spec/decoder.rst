@@ -325,4 +325,5 @@ The output holds it from the start of the record and frees it after the
 last beat. The buffer that the decoder writes, at the hand-over or in a
 drain, is never the one that the CRC pass or the output reads in the same
 cycle. A soft reset frees every buffer except one held by a record that has
-started.
+started, and that buffer is freed after its last beat even when the beat
+leaves during the soft reset.

@@ -46,7 +46,7 @@ ports and registers in `doc/interface.rst` and the review findings in
 | `dv/tb/` | Top-level testbench: front-end BFM, AXI4-Lite master, AXI4-Stream sink, scoreboard |
 | `dv/unit/` | Unit testbenches |
 | `dv/tests/cases/` | Top-level scenarios |
-| `dv/formal/` | SymbiYosys proof of the interleaver address generator |
+| `dv/formal/` | SymbiYosys proofs of the interleaver address generator and of decision buffer ownership |
 | `dv/mutants/` | Mutant table and scripts |
 | `syn/` | Synthesis configuration, SDC and elaboration check |
 
@@ -131,8 +131,8 @@ The list below holds the misses, weaknesses and unbuilt parts.
   the time available, so inter-unit paths and the inner engines' timing are
   not confirmed. A quick estimate with ideal wires put the inner recursion
   at 1.32 ns and showed high-fanout nets that only placement will buffer.
-- `make pnr`, coverage and the formal targets for ordering and ownership are
-  not built yet. The interleaver proof (`make formal-pi`) is bounded at
+- `make pnr`, coverage and the formal targets for ordering and for count
+  buffer ownership are not built yet. The interleaver proof (`make formal-pi`) is bounded at
   depth 40, past the end of both passes. An unbounded proof with abc pdr did
   not converge in 10 minutes.
 - cpd_outer and cpd_llrmem keep about 160 kbit in flops, because arrays of
