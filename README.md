@@ -132,8 +132,8 @@ The list below holds the misses, weaknesses and unbuilt parts.
   not confirmed. A quick estimate with ideal wires put the inner recursion
   at 1.32 ns and showed high-fanout nets that only placement will buffer.
 - `make pnr`, coverage and the formal targets for ordering and for count
-  buffer ownership are not built yet. The interleaver proof (`make formal-pi`) is bounded at
-  depth 40, past the end of both passes. An unbounded proof with abc pdr did
+  buffer ownership are not built yet. The interleaver proof
+  (`make formal-pi`) is bounded at depth 40, past the end of both passes. An unbounded proof with abc pdr did
   not converge in 10 minutes.
 - cpd_outer and cpd_llrmem keep about 160 kbit in flops, because arrays of
   4,096 bits or less stay out of macros, which makes each over 500,000
