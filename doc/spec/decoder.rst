@@ -290,10 +290,10 @@ segment starts at bit e·S, which is not a multiple of 64, the word of
 engine e lands in two neighbouring RAM words. The drain therefore takes the
 engines in order and makes two masked read-modify-writes for each, one for
 each RAM word, which leaves the bits of the neighbouring step words and
-segments as they are. A drain takes 32 cycles and its last write completes
-3 cycles later. Hand-overs are at least 32 cycles apart, so a drain always
-ends before the next one starts, and the last drain of a phase ends about
-35 cycles after the phase.
+segments as they are. A drain takes 32 cycles and its last write follows
+2 cycles later. Hand-overs are at least 32 cycles apart, so the staged
+words of one hand-over have all been read when the next arrives. The last
+drain of a phase ends about 33 cycles after the phase.
 
 The CRC pass starts with the next inner phase, or after the last outer
 phase, and waits until the drain of its buffer has ended. It then reads
