@@ -12,7 +12,9 @@ ACQ_CASES  := ppm0 ppm_pos ppm_neg slip_pos slip_neg full8 nb0 bgonly miss srst 
               watch16 watch32 watch64 watch128 stop
 ACQ_LONG   := long16 long128
 ACQ_SEEDS  := 1 2 3 4
-ACQ_TESTS  := $(addprefix test-acq-,$(ACQ_CASES) $(ACQ_LONG)) test-acq-accept-subset
+ACQ_WATCH  := pay_m16_ns12_nb05 pay_m128_ns12_nb05 pay_m16_ns1_nb20 pay_m128_ns1_nb20 \
+              trunc_m16_ns12_nb05 trunc_m128_ns12_nb05 trunc_m64_ns2_nb05 trunc_m32_ns1_nb20
+ACQ_TESTS  := $(addprefix test-acq-,$(ACQ_CASES) $(ACQ_LONG) $(ACQ_WATCH)) test-acq-accept-subset
 
 TESTS += $(ACQ_TESTS)
 
@@ -29,7 +31,9 @@ $(ACQ_BIN): $(ACQ_SRC)
 # -----------------------------------------------------------------------------
 # Directed cases, checked against the chapter reference and the sent timing
 # -----------------------------------------------------------------------------
-$(addprefix test-acq-,$(ACQ_CASES)): test-acq-%: $(ACQ_BIN)
+# The pay_ and trunc_ cases are the CI part of the watch set. Their names give
+# the PPM order, ns and nb in hundredths.
+$(addprefix test-acq-,$(ACQ_CASES) $(ACQ_WATCH)): test-acq-%: $(ACQ_BIN)
 	$(PYTHON) dv/unit/acq/acq_case.py gen --case $* --out $(ACQ_BUILD)/cases/$*
 	$(ACQ_BIN) +case=$(ACQ_BUILD)/cases/$* > $(ACQ_BUILD)/cases/$*/sim.log 2>&1 || \
 	  { cat $(ACQ_BUILD)/cases/$*/sim.log; exit 1; }
@@ -50,11 +54,11 @@ $(addprefix test-acq-,$(ACQ_LONG)): test-acq-%: $(ACQ_BIN)
 # Acceptance: ns = 2, nb = 0.05, offsets across +-50 ppm
 # -----------------------------------------------------------------------------
 # CI runs seeds 1 to 8 of both sets through the RTL. acq-acceptance runs all
-# 200 of each through the reference and the RTL.
+# 200 of each through the reference and the RTL, and the whole watch set.
 test-acq-accept-subset: $(ACQ_BIN)
 	$(PYTHON) dv/unit/acq/acq_accept.py --sim $(ACQ_BIN) --out $(ACQ_BUILD)/accept-subset \
 	  --bursts 8 --background 8 --rtl 8
 
 acq-acceptance: $(ACQ_BIN)
 	$(PYTHON) dv/unit/acq/acq_accept.py --sim $(ACQ_BIN) --out $(ACQ_BUILD)/accept \
-	  --bursts 200 --background 200 --rtl 200 --jobs 2
+	  --bursts 200 --background 200 --rtl 200 --jobs 3 --watch-set

@@ -92,7 +92,7 @@ module cpd_acq
   assign outcome       = peak_done ? peak_detect : detect_r;
   assign outcome_watch = peak_done ? peak_detect_watch : detect_watch_r;
 
-  // A fold that may hold payload ends only on the watch minimum
+  // A fold that may hold payload ends only on the watch condition
   assign watching      = watch_r && (i_nco.field != FIELD_NONE);
 
   always_comb begin
@@ -166,6 +166,29 @@ module cpd_acq
     end
   end
 
+  // Signal of the second epoch at the last preset, the burst signal G
+  logic [SUM4_W-1:0] burst_signal_r;
+  logic [SUM4_W-1:0] added;
+
+  assign added = (peak_signal > base_signal_r) ? peak_signal - base_signal_r : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      burst_signal_r <= '0;
+    end else if (preset_r) begin
+      burst_signal_r <= added;
+    end
+  end
+
+  // Watch condition
+  logic [                 TOTAL_W-1:0] peak_total;
+  logic [SUM4_W+WATCH_BURST_SHIFT-1:0] signal_twice;
+
+  assign signal_twice = (SUM4_W + WATCH_BURST_SHIFT)'(peak_signal) << WATCH_BURST_SHIFT;
+  assign peak_detect_watch = peak_detect
+      && ((TOTAL_W'(peak_signal) << WATCH_TOTAL_SHIFT) >= peak_total)
+      && (signal_twice >= (SUM4_W + WATCH_BURST_SHIFT)'(burst_signal_r));
+
   // Search outcome of the current epoch
 
   always_ff @(posedge i_clk) begin
@@ -231,7 +254,7 @@ module cpd_acq
       .o_bin         (winner_bin),
       .o_done        (peak_done),
       .o_detect      (peak_detect),
-      .o_detect_watch(peak_detect_watch),
+      .o_total       (peak_total),
       .o_signal      (peak_signal),
       .o_sync_thr    (sync_thr)
   );

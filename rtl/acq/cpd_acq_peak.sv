@@ -27,7 +27,7 @@ module cpd_acq_peak
     output logic [ BIN_IDX_W-1:0]            o_bin,
     output logic                             o_done,
     output logic                             o_detect,
-    output logic                             o_detect_watch,
+    output logic [   TOTAL_W-1:0]            o_total,
     output logic [    SUM4_W-1:0]            o_signal,
     output logic [SYNC_THR_W-1:0]            o_sync_thr
 );
@@ -221,9 +221,10 @@ module cpd_acq_peak
   logic [  SUM4_W-1:0] peak_w_r;
   logic [  SUM4_W-1:0] signal_r;
   logic [ TOTAL_W-1:0] bg_d_r;
+  logic [ TOTAL_W-1:0] total_r2;
+  logic [ TOTAL_W-1:0] total_r3;
   logic                bg_done_r;
   logic                detect_r;
-  logic                detect_watch_r;
   logic                dec_done_r;
 
   logic [ TOTAL_W-1:0] bg;
@@ -236,27 +237,25 @@ module cpd_acq_peak
     bg_r     <= bg;
     est_bg_r <= share[SHARE_W-1:BG_SHIFT];
     peak_w_r <= win_r.w;
+    total_r2 <= win_r.total;
   end
 
   logic unused_share;
   assign unused_share = ^share[BG_SHIFT-1:0];
 
   localparam int PROD_W = MUL_W + EST_BG_W;
-  localparam int WATCH_MIN_W = DET_MIN_W + WATCH_SHIFT;
 
   always_ff @(posedge i_clk) begin
-    logic [     SUM4_W-1:0] signal;
-    logic [     PROD_W-1:0] level;
-    logic [WATCH_MIN_W-1:0] watch_min;
-    logic                   above_bg;
-    signal    = (EST_BG_W'(peak_w_r) > est_bg_r) ? peak_w_r - SUM4_W'(est_bg_r) : '0;
-    level     = PROD_W'(i_det_bg_mul) * PROD_W'(est_bg_r);
-    watch_min = WATCH_MIN_W'(i_det_min) << WATCH_SHIFT;
-    above_bg  = (PROD_W'(signal) << 4) >= level;
-    signal_r       <= signal;
-    bg_d_r         <= bg_r;
-    detect_r       <= (signal >= SUM4_W'(i_det_min)) && above_bg;
-    detect_watch_r <= (WATCH_MIN_W'(signal) >= watch_min) && above_bg;
+    logic [SUM4_W-1:0] signal;
+    logic [PROD_W-1:0] level;
+    logic              above_bg;
+    signal   = (EST_BG_W'(peak_w_r) > est_bg_r) ? peak_w_r - SUM4_W'(est_bg_r) : '0;
+    level    = PROD_W'(i_det_bg_mul) * PROD_W'(est_bg_r);
+    above_bg = (PROD_W'(signal) << 4) >= level;
+    signal_r <= signal;
+    bg_d_r   <= bg_r;
+    total_r3 <= total_r2;
+    detect_r <= (signal >= SUM4_W'(i_det_min)) && above_bg;
   end
 
   // Sync threshold
@@ -306,7 +305,7 @@ module cpd_acq_peak
   assign o_bin          = win_r.bin;
   assign o_done         = dec_done_r;
   assign o_detect       = detect_r;
-  assign o_detect_watch = detect_watch_r;
+  assign o_total        = total_r3;
   assign o_sync_thr     = sync_thr_r;
   assign o_signal       = signal_r;
 
@@ -320,10 +319,6 @@ module cpd_acq_peak
   a_winner_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
     win_done_r |-> ((win_r.hyp < HYP_W'(HYPS)) && (win_r.bin < BIN_IDX_W'(BINS))));
-
-  a_watch_implies_detect :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-    dec_done_r && detect_watch_r |-> detect_r);
 
   a_total_covers_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)

@@ -46,8 +46,9 @@ package cpd_acq_pkg;
   localparam int SYNC_BG_MUL_DEFAULT = 14;
   localparam int SYNC_WIN_DEFAULT = 400;
 
-  // Watch minimum signal is i_det_min times 4
-  localparam int WATCH_SHIFT = 2;
+  // Watch: S at least T / 16 and G / 2
+  localparam int WATCH_TOTAL_SHIFT = 4;
+  localparam int WATCH_BURST_SHIFT = 1;
 
   // ---------------------------------------------------------------------------
   // Sync correlator

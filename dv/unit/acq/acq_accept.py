@@ -17,6 +17,10 @@ import acq_ref
 
 LOCK_TARGET  = 0.99
 FALSE_LIMIT  = 1
+WATCH_ORDERS = (16, 32, 64, 128)
+WATCH_NS     = (1, 2, 4, 8, 12)
+WATCH_NB     = ("05", "20")
+HERE         = os.path.dirname(os.path.abspath(__file__))
 
 
 # -----------------------------------------------------------------------------
@@ -82,6 +86,65 @@ def rtl_run(sim, out, case, seed, settings):
 
 
 # -----------------------------------------------------------------------------
+# Watch set: long payloads and new preambles at every order and level
+# -----------------------------------------------------------------------------
+def watch_cases():
+    for kind in ("pay", "trunc"):
+        for nb in WATCH_NB:
+            for ns in WATCH_NS:
+                for m in WATCH_ORDERS:
+                    yield f"{kind}_m{m}_ns{ns}_nb{nb}"
+
+
+def watch_run(sim, out, case):
+    """Generate, simulate and check one case; returns (passed, margins, lines)."""
+    case_dir = os.path.join(out, case)
+    script = os.path.join(HERE, "acq_case.py")
+    steps = ([sys.executable, script, "gen", "--case", case, "--out", case_dir],
+             [sim, f"+case={case_dir}"],
+             [sys.executable, script, "check", "--case", case, "--out", case_dir])
+    lines = []
+    for step in steps:
+        run = subprocess.run(step, capture_output=True, text=True)
+        lines = run.stdout.splitlines()
+        if run.returncode != 0:
+            return False, {}, lines + run.stderr.splitlines()
+    margins = {}
+    for line in lines:
+        parts = line.split()
+        if parts[:2] == ["watch", "margin"]:
+            margins[parts[2]] = float(parts[3])
+    return any(line.startswith("PASS") for line in lines), margins, lines
+
+
+def watch_set(sim, out, jobs):
+    cases = list(watch_cases())
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        results = list(pool.map(lambda c: (c, watch_run(sim, out, c)), cases))
+    levels = {}
+    failed = 0
+    for case, (ok, margins, lines) in results:
+        kind, _, ns, nb = case.split("_")
+        level = levels.setdefault((int(ns[2:]), nb), {"payload": [], "preamble": [], "fail": []})
+        for key, value in margins.items():
+            level[key].append(value)
+        if not ok:
+            failed += 1
+            level["fail"].append(case)
+            for line in lines:
+                if line.startswith(("ERROR", "FAIL")):
+                    print(f"  {case}: {line}")
+    print("watch set: level, least payload margin, least preamble margin, failed cases")
+    for (ns, nb), level in sorted(levels.items(), key=lambda x: (x[0][1], x[0][0])):
+        pay = f"{min(level['payload']):.2f}" if level["payload"] else "none"
+        pre = f"{min(level['preamble']):.2f}" if level["preamble"] else "none"
+        print(f"  ns {ns:2d} nb 0.{nb}: payload {pay:>6s}  preamble {pre:>6s}  "
+              f"failed {' '.join(level['fail']) or '-'}")
+    print(f"watch set: {len(results) - failed} of {len(results)} cases passed")
+    return failed == 0
+
+
+# -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
 def main():
@@ -92,6 +155,7 @@ def main():
     parser.add_argument("--background", type=int, default=200)
     parser.add_argument("--rtl", type=int, default=0)
     parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--watch-set", action="store_true")
     args = parser.parse_args()
     settings = acq_ref.Settings()
     os.makedirs(args.out, exist_ok=True)
@@ -157,6 +221,9 @@ def main():
         print(f"rtl: {rtl_false} false syncs in {n_bg} background-only bursts "
               f"(target at most {FALSE_LIMIT})")
         failed |= rtl_locked < need_rtl or rtl_false > FALSE_LIMIT or mismatches > 0
+
+    if args.watch_set:
+        failed |= not watch_set(args.sim, os.path.join(args.out, "watch"), args.jobs)
 
     print("FAIL" if failed else "PASS")
     return 1 if failed else 0

@@ -26,6 +26,7 @@ PHASE_TOL      = 0.5
 FRAME_LOW      = 10.0 - 0.75
 FRAME_HIGH     = 19.0 + 0.75
 LONG_SYMBOLS   = 8000
+TRUNC_SYMBOLS  = (1500, 3000)
 
 
 # -----------------------------------------------------------------------------
@@ -56,6 +57,18 @@ def frame_symbols():
     return code.PREAMBLE_SYMS + code.SYNC_SYMS + code.HEADER_BITS * code.HEADER_REPEAT + code.PAD_SYMS
 
 
+def level_case(case):
+    """PPM order, ns and nb of a name such as pay_m64_ns12_nb05."""
+    _, m, ns, nb = case.split("_")
+    return {16: 0, 32: 1, 64: 2, 128: 3}[int(m[1:])], float(ns[2:]), int(nb[2:]) / 100
+
+
+def watched_codewords(mode):
+    """Codewords that make a payload of at least LONG_SYMBOLS symbols."""
+    per = code.symbols_per_cw(mode)
+    return -(-LONG_SYMBOLS // per)
+
+
 # -----------------------------------------------------------------------------
 # Cases
 # -----------------------------------------------------------------------------
@@ -65,9 +78,28 @@ def build(case, seed):
     link = photon.Link(ns=2.0, nb=0.05, ppm=0.0)
     lead = int(rng.integers(0, 8000))
     mode = 0
+    count = 1
     tail = 2000
     expect = {"frames": 1, "misses": 0, "new": 0, "resets": (0, 0, 0, 0)}
-    if case == "ppm0":
+    if case.startswith("pay_"):
+        mode, link.ns, link.nb = level_case(case)
+        link.ppm = float(rng.uniform(-50, 50))
+        count = watched_codewords(mode)
+        symbols = count * code.symbols_per_cw(mode)
+        bursts = [burst(mode, payload(mode, rng, symbols=symbols), count=count)]
+        tail = 256
+    elif case.startswith("trunc_"):
+        mode, link.ns, link.nb = level_case(case)
+        link.ppm = float(rng.uniform(-50, 50))
+        count = watched_codewords(mode)
+        keep = frame_symbols() + int(rng.integers(*TRUNC_SYMBOLS))
+        first = burst(mode, payload(mode, rng, symbols=count * code.symbols_per_cw(mode)),
+                      count=count, keep=keep)
+        second = burst(mode, payload(mode, rng, symbols=400), gap=int(rng.integers(0, 2000)))
+        bursts = [first, second]
+        expect = {"frames": 2, "misses": 0, "new": 1, "resets": (0, 0, 0, 0)}
+        tail = 256
+    elif case == "ppm0":
         bursts = [burst(0, payload(0, rng, symbols=400))]
     elif case in ("ppm_pos", "ppm_neg"):
         link.ppm = 50.0 if case == "ppm_pos" else -50.0
@@ -124,7 +156,7 @@ def build(case, seed):
         tail = 0
     else:
         raise SystemExit(f"unknown case {case}")
-    return rng, bursts, link, lead, mode, tail, expect
+    return rng, bursts, link, lead, mode, count, tail, expect
 
 
 def slip_lead(link, enable_cycle):
@@ -140,7 +172,7 @@ def slip_lead(link, enable_cycle):
 
 
 def generate(case, seed):
-    rng, bursts, link, lead, mode, tail, expect = build(case, seed)
+    rng, bursts, link, lead, mode, count, tail, expect = build(case, seed)
     if lead < 0:
         first_tick = slip_lead(link, ENABLE_CYCLE)
         lead_slots = 0
@@ -154,6 +186,7 @@ def generate(case, seed):
     stream.bad = np.zeros(stream.cycles.size, dtype=bool)
     if case == "winerr":
         stream.bad = rng.random(stream.cycles.size) < 0.2
+    stream.count = count
     return stream, mode, expect, link
 
 
@@ -166,7 +199,7 @@ def write_case(out, stream, mode, settings, rng, resets=(0, 0, 0, 0)):
     with open(os.path.join(out, "config.txt"), "w") as f:
         f.write(f"{ncycles} {ENABLE_CYCLE} {mode} {settings.det_min} {settings.det_bg_mul} "
                 f"{settings.sync_floor} {settings.sync_bg_mul} {settings.sync_window} "
-                f"{' '.join(str(r) for r in resets)}\n")
+                f"{' '.join(str(r) for r in resets)} {stream.count}\n")
     stamps = photon.timestamp(stream.ticks)
     stamps = np.where(stream.bad, stamps ^ (1 << 7), stamps)
     with open(os.path.join(out, "events.txt"), "w") as f:
@@ -242,9 +275,11 @@ def check(stream, expect, settings, log_rows, ncycles, quiet=False):
     if srst_len or rst_len:
         fold_start = (srst_at + srst_len if srst_len else rst_at + rst_len) + 1
     watch = False
+    burst_signal = 0
     index = 0
     frames = misses = news = 0
     report = []
+    margins = {"payload": [], "preamble": []}
 
     def take():
         nonlocal index
@@ -258,7 +293,10 @@ def check(stream, expect, settings, log_rows, ncycles, quiet=False):
         if watch:
             watch_end = fields.first_none(fold_start)
             watch_end = ncycles if watch_end is None else watch_end
-        pred = acq_ref.run_fold(events, fold_start, ncycles - 4, settings, watch_end=watch_end)
+        results = []
+        pred = acq_ref.run_fold(events, fold_start, ncycles - 4, settings, log=results,
+                                watch_end=watch_end, burst_signal=burst_signal)
+        watch_margins(results, burst_signal, margins)
         got = take()
         if pred is None:
             if got is not None:
@@ -276,6 +314,7 @@ def check(stream, expect, settings, log_rows, ncycles, quiet=False):
                           f"phase {want[2]:08x} new {want[3]} thr {want[4]}")
             break
         news += new
+        burst_signal = pred.burst_signal
         slot = truth_position(stream, cycle)
         burst = max([b for b in stream.burst_first if b <= slot + 40] or [stream.burst_first[0]])
         true_phase = (slot - burst) % FRAME_SLOTS
@@ -323,10 +362,31 @@ def check(stream, expect, settings, log_rows, ncycles, quiet=False):
         errors.append(f"{misses} sync misses, expected {expect['misses']}")
     if news != expect["new"]:
         errors.append(f"{news} new-preamble reports, expected {expect['new']}")
+    for kind, values in margins.items():
+        if values:
+            report.append(f"watch margin {kind} {min(values):.3f}")
     if not quiet:
         for line in report:
             print(line)
     return errors
+
+
+def watch_margins(results, burst_signal, margins):
+    """How far each watch decision lies from its threshold, as a factor.
+
+    A second epoch that the search passes is scored by the watch condition
+    nearest to changing the outcome.
+    """
+    for result in results:
+        if not result.watch or not result.search:
+            continue
+        signal = max(result.signal, 1)
+        by_total = acq_ref.WATCH_TOTAL * signal / max(result.total, 1)
+        by_burst = acq_ref.WATCH_BURST * signal / max(burst_signal, 1)
+        if result.detect:
+            margins["preamble"].append(min(by_total, by_burst))
+        else:
+            margins["payload"].append(1.0 / max(min(by_total, by_burst), 1e-9))
 
 
 # -----------------------------------------------------------------------------

@@ -30,7 +30,8 @@ CORR_SYMS     = 31
 EVAL_SLOT     = 10
 FRAME_SLOT    = 14
 COUNT_MAX     = 15
-WATCH_SHIFT   = 2
+WATCH_TOTAL   = 16
+WATCH_BURST   = 2
 
 
 @dataclass
@@ -52,7 +53,11 @@ class Search:
     background: int
     share:      int
     signal:     int
+    total:      int
+    added:      int
     threshold:  int
+    search:     bool
+    watch:      bool
 
 
 @dataclass
@@ -64,6 +69,7 @@ class Preset:
     bin:       int
     threshold: int
     fold_start: int
+    burst_signal: int
 
 
 # -----------------------------------------------------------------------------
@@ -102,8 +108,11 @@ def fold_counts(events, fold_start, first, last):
     return counts
 
 
-def peak_search(bins, settings, end_window=0, base_signal=0, watch=False):
-    """Peak, background, signal, decision and sync threshold of one fold."""
+def peak_search(bins, settings, end_window=0, base_signal=0, burst_signal=None):
+    """Peak, background, signal, decision and sync threshold of one fold.
+
+    With burst_signal given (G), the watch condition applies as well.
+    """
     bins = np.minimum(bins, BIN_MAX)
     roll = [np.roll(bins, -k, axis=1) for k in range(-2, 6)]
     sum4 = roll[2] + roll[3] + roll[4] + roll[5]
@@ -120,20 +129,24 @@ def peak_search(bins, settings, end_window=0, base_signal=0, watch=False):
     background = int(total[h] - sum8[h][b])
     share = (BG_SHARE * background) >> 10
     signal = max(peak - share, 0)
-    least = settings.det_min << WATCH_SHIFT if watch else settings.det_min
-    detect = signal >= least and 16 * signal >= settings.det_bg_mul * share
+    fold_total = int(total[h])
+    search = signal >= settings.det_min and 16 * signal >= settings.det_bg_mul * share
+    detect = search
+    if burst_signal is not None:
+        detect = (search and WATCH_TOTAL * signal >= fold_total
+                  and WATCH_BURST * signal >= burst_signal)
     added = max(signal - base_signal, 0)
     threshold = max((added * settings.sync_floor) >> 10,
                     (background * settings.sync_bg_mul) >> 10)
     return Search(end_window, detect, h, b, peak, background, share, signal,
-                  min(threshold, 1023))
+                  fold_total, added, min(threshold, 1023), search, burst_signal is not None)
 
 
-def run_fold(events, fold_start, limit, settings, log=None, watch_end=None):
+def run_fold(events, fold_start, limit, settings, log=None, watch_end=None, burst_signal=0):
     """Epochs from a fold start until a preset or the window limit.
 
     The second epoch of a fold that ends before window watch_end is judged
-    with the watch minimum.
+    with the watch condition against the burst signal G of the current burst.
     """
     epoch = fold_start
     bins = np.zeros((HYPS, BINS), dtype=np.int64)
@@ -144,13 +157,14 @@ def run_fold(events, fold_start, limit, settings, log=None, watch_end=None):
         bins = np.minimum(bins, BIN_MAX)
         nxt = epoch + EPOCH_WINDOWS
         watch = second and watch_end is not None and nxt - 1 < watch_end
-        result = peak_search(bins, settings, epoch + FOLD_WINDOWS, base if second else 0, watch)
+        result = peak_search(bins, settings, epoch + FOLD_WINDOWS, base if second else 0,
+                             burst_signal if watch else None)
         if log is not None:
             log.append(result)
         if result.detect and second:
             phase = (hyp_phase(result.hyp, fold_start, nxt) - (result.bin << BIN_SHIFT)) % SYM_NCO
             return Preset(nxt, RATES[result.hyp], phase, result.hyp, result.bin,
-                          result.threshold, fold_start)
+                          result.threshold, fold_start, result.added)
         if result.detect:
             second = True
             base = result.signal

@@ -176,6 +176,7 @@ module tb_acq;
     int           ncycles;
     int           enable_cycle;
     int           mcode;
+    int           count;
     int           cfg          [       5];
     int           resets       [       4];
     logic  [31:0] next_cycle;
@@ -187,7 +188,7 @@ module tb_acq;
     if (fd == 0) $fatal(1, "cannot open %s/config.txt", dir);
     rc = $fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d",
         ncycles,
         enable_cycle,
         mcode,
@@ -199,31 +200,33 @@ module tb_acq;
         resets[0],
         resets[1],
         resets[2],
-        resets[3]
+        resets[3],
+        count
     );
-    if (rc != 12) $fatal(1, "short config.txt");
+    if (rc != 13) $fatal(1, "short config.txt");
     $fclose(fd);
 
     log_fd = $fopen({dir, "/log.txt"}, "w");
     if (log_fd == 0) $fatal(1, "cannot write %s/log.txt", dir);
 
-    det_min     = DET_MIN_W'(cfg[0]);
-    det_bg_mul  = MUL_W'(cfg[1]);
-    sync_floor  = MUL_W'(cfg[2]);
-    sync_bg_mul = MUL_W'(cfg[3]);
-    sync_window = SYNC_WIN_W'(cfg[4]);
-    mode        = '0;
-    mode.m_code = m_code_e'(mcode);
-    mode_valid  = 1'b0;
-    srst        = 1'b0;
-    enable      = 1'b0;
-    fe_valid    = '0;
-    fe_ts       = '0;
-    timebase    = '0;
-    cycle       = -1;
-    last_field  = FIELD_NONE;
+    det_min           = DET_MIN_W'(cfg[0]);
+    det_bg_mul        = MUL_W'(cfg[1]);
+    sync_floor        = MUL_W'(cfg[2]);
+    sync_bg_mul       = MUL_W'(cfg[3]);
+    sync_window       = SYNC_WIN_W'(cfg[4]);
+    mode              = '0;
+    mode.m_code       = m_code_e'(mcode);
+    mode.count_minus1 = CW_COUNT_W'(count - 1);
+    mode_valid        = 1'b0;
+    srst              = 1'b0;
+    enable            = 1'b0;
+    fe_valid          = '0;
+    fe_ts             = '0;
+    timebase          = '0;
+    cycle             = -1;
+    last_field        = FIELD_NONE;
 
-    rst_n       = 1'b0;
+    rst_n             = 1'b0;
     repeat (4) @(posedge clk);
     #0.5;
     rst_n = 1'b1;
