@@ -77,6 +77,7 @@ module cpd_acq
   logic                     outcome;
   logic                     outcome_watch;
   logic                     watching;
+  logic                     judged;
   logic                     peak_detect;
   logic                     peak_detect_watch;
   logic                     frame;
@@ -92,8 +93,9 @@ module cpd_acq
   assign outcome       = peak_done ? peak_detect : detect_r;
   assign outcome_watch = peak_done ? peak_detect_watch : detect_watch_r;
 
-  // A fold that may hold payload ends only on the watch condition
+  // A fold that may hold payload is judged on the watch condition
   assign watching      = watch_r && (i_nco.field != FIELD_NONE);
+  assign judged        = watching ? outcome_watch : outcome;
 
   always_comb begin
     fold_start = 1'b0;
@@ -136,14 +138,14 @@ module cpd_acq
         end
         if (epoch_end) begin
           epoch_r <= '0;
-          if (second_r && (watching ? outcome_watch : outcome)) begin
+          if (second_r && judged) begin
             state_r        <= ACQ_SYNC;
             fold_on_r      <= 1'b0;
             preset_r       <= 1'b1;
             new_preamble_r <= watching;
           end else begin
-            second_r  <= !second_r && outcome;
-            restart_r <= second_r || !outcome;
+            second_r  <= !second_r && judged;
+            restart_r <= second_r || !judged;
           end
         end else begin
           epoch_r <= epoch_r + 1'b1;
@@ -181,13 +183,16 @@ module cpd_acq
   end
 
   // Watch condition
-  logic [                 TOTAL_W-1:0] peak_total;
-  logic [SUM4_W+WATCH_BURST_SHIFT-1:0] signal_twice;
+  localparam int SCALED_W = SUM4_W + WATCH_FIRST_SHIFT;
 
-  assign signal_twice = (SUM4_W + WATCH_BURST_SHIFT)'(peak_signal) << WATCH_BURST_SHIFT;
+  logic [ TOTAL_W-1:0] peak_total;
+  logic [SCALED_W-1:0] signal_scaled;
+
+  assign signal_scaled = second_r ? SCALED_W'(peak_signal) << WATCH_SECOND_SHIFT
+                                  : SCALED_W'(peak_signal) << WATCH_FIRST_SHIFT;
   assign peak_detect_watch = peak_detect
       && ((TOTAL_W'(peak_signal) << WATCH_TOTAL_SHIFT) >= peak_total)
-      && (signal_twice >= (SUM4_W + WATCH_BURST_SHIFT)'(burst_signal_r));
+      && (signal_scaled >= SCALED_W'(burst_signal_r));
 
   // Search outcome of the current epoch
 

@@ -46,9 +46,10 @@ package cpd_acq_pkg;
   localparam int SYNC_BG_MUL_DEFAULT = 14;
   localparam int SYNC_WIN_DEFAULT = 400;
 
-  // Watch: S at least T / 16 and G / 2
+  // Watch: S at least T / 16, and G / 4 in the first epoch, G / 2 in the second
   localparam int WATCH_TOTAL_SHIFT = 4;
-  localparam int WATCH_BURST_SHIFT = 1;
+  localparam int WATCH_FIRST_SHIFT = 2;
+  localparam int WATCH_SECOND_SHIFT = 1;
 
   // ---------------------------------------------------------------------------
   // Sync correlator

@@ -106,14 +106,22 @@ def watch_run(sim, out, case):
     lines = []
     for step in steps:
         run = subprocess.run(step, capture_output=True, text=True)
-        lines = run.stdout.splitlines()
+        lines = run.stdout.splitlines() + run.stderr.splitlines()
+        if step[0] == sim:
+            with open(os.path.join(case_dir, "sim.log"), "w") as log:
+                log.write(run.stdout + run.stderr)
         if run.returncode != 0:
-            return False, {}, lines + run.stderr.splitlines()
+            break
     margins = {}
     for line in lines:
         parts = line.split()
         if parts[:2] == ["watch", "margin"]:
             margins[parts[2]] = float(parts[3])
+        if parts[1:] == ["new-preamble", "reports"]:
+            margins["reports"] = int(parts[0])
+    if run.returncode != 0:
+        lines.append(f"FAIL {case}: {os.path.basename(step[0])} returned {run.returncode}")
+        return False, margins, lines
     return any(line.startswith("PASS") for line in lines), margins, lines
 
 
@@ -123,9 +131,11 @@ def watch_set(sim, out, jobs):
         results = list(pool.map(lambda c: (c, watch_run(sim, out, c)), cases))
     levels = {}
     failed = 0
+    watched = 0
     for case, (ok, margins, lines) in results:
+        watched += int(margins.pop("reports", 0) == 1 and ok)
         kind, _, ns, nb = case.split("_")
-        level = levels.setdefault((int(ns[2:]), nb), {"payload": [], "preamble": [], "fail": []})
+        level = levels.setdefault((int(ns[2:]), nb[2:]), {"payload": [], "preamble": [], "fail": []})
         for key, value in margins.items():
             level[key].append(value)
         if not ok:
@@ -140,7 +150,8 @@ def watch_set(sim, out, jobs):
         pre = f"{min(level['preamble']):.2f}" if level["preamble"] else "none"
         print(f"  ns {ns:2d} nb 0.{nb}: payload {pay:>6s}  preamble {pre:>6s}  "
               f"failed {' '.join(level['fail']) or '-'}")
-    print(f"watch set: {len(results) - failed} of {len(results)} cases passed")
+    print(f"watch set: {len(results) - failed} of {len(results)} cases passed, "
+          f"{watched} new bursts found by the watch")
     return failed == 0
 
 

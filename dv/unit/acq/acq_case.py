@@ -27,6 +27,7 @@ FRAME_LOW      = 10.0 - 0.75
 FRAME_HIGH     = 19.0 + 0.75
 LONG_SYMBOLS   = 8000
 TRUNC_SYMBOLS  = (1500, 3000)
+TRUNC_GAP      = 200
 
 
 # -----------------------------------------------------------------------------
@@ -95,9 +96,11 @@ def build(case, seed):
         keep = frame_symbols() + int(rng.integers(*TRUNC_SYMBOLS))
         first = burst(mode, payload(mode, rng, symbols=count * code.symbols_per_cw(mode)),
                       count=count, keep=keep)
-        second = burst(mode, payload(mode, rng, symbols=400), gap=int(rng.integers(0, 2000)))
+        # A gap shorter than a loss of signal leaves the watch to end the burst
+        second = burst(mode, payload(mode, rng, symbols=400),
+                       gap=int(rng.integers(0, TRUNC_GAP)))
         bursts = [first, second]
-        expect = {"frames": 2, "misses": 0, "new": 1, "resets": (0, 0, 0, 0)}
+        expect = {"frames": 2, "misses": 0, "new": None, "resets": (0, 0, 0, 0)}
         tail = 256
     elif case == "ppm0":
         bursts = [burst(0, payload(0, rng, symbols=400))]
@@ -360,8 +363,10 @@ def check(stream, expect, settings, log_rows, ncycles, quiet=False):
         errors.append(f"{frames} frame pulses, expected {expect['frames']}")
     if expect["misses"] is not None and misses != expect["misses"]:
         errors.append(f"{misses} sync misses, expected {expect['misses']}")
-    if news != expect["new"]:
+    if expect["new"] is not None and news != expect["new"]:
         errors.append(f"{news} new-preamble reports, expected {expect['new']}")
+    if expect["new"] is None:
+        report.append(f"{news} new-preamble reports")
     for kind, values in margins.items():
         if values:
             report.append(f"watch margin {kind} {min(values):.3f}")
@@ -378,11 +383,11 @@ def watch_margins(results, burst_signal, margins):
     nearest to changing the outcome.
     """
     for result in results:
-        if not result.watch or not result.search:
+        if result.burst_mul != acq_ref.WATCH_SECOND or not result.search:
             continue
         signal = max(result.signal, 1)
         by_total = acq_ref.WATCH_TOTAL * signal / max(result.total, 1)
-        by_burst = acq_ref.WATCH_BURST * signal / max(burst_signal, 1)
+        by_burst = result.burst_mul * signal / max(burst_signal, 1)
         if result.detect:
             margins["preamble"].append(min(by_total, by_burst))
         else:

@@ -31,7 +31,8 @@ EVAL_SLOT     = 10
 FRAME_SLOT    = 14
 COUNT_MAX     = 15
 WATCH_TOTAL   = 16
-WATCH_BURST   = 2
+WATCH_FIRST   = 4
+WATCH_SECOND  = 2
 
 
 @dataclass
@@ -57,7 +58,7 @@ class Search:
     added:      int
     threshold:  int
     search:     bool
-    watch:      bool
+    burst_mul:  int
 
 
 @dataclass
@@ -108,10 +109,11 @@ def fold_counts(events, fold_start, first, last):
     return counts
 
 
-def peak_search(bins, settings, end_window=0, base_signal=0, burst_signal=None):
+def peak_search(bins, settings, end_window=0, base_signal=0, burst_signal=None, burst_mul=0):
     """Peak, background, signal, decision and sync threshold of one fold.
 
-    With burst_signal given (G), the watch condition applies as well.
+    With burst_signal given (G), the watch condition applies as well, with
+    burst_mul the factor of S against G.
     """
     bins = np.minimum(bins, BIN_MAX)
     roll = [np.roll(bins, -k, axis=1) for k in range(-2, 6)]
@@ -134,19 +136,20 @@ def peak_search(bins, settings, end_window=0, base_signal=0, burst_signal=None):
     detect = search
     if burst_signal is not None:
         detect = (search and WATCH_TOTAL * signal >= fold_total
-                  and WATCH_BURST * signal >= burst_signal)
+                  and burst_mul * signal >= burst_signal)
     added = max(signal - base_signal, 0)
     threshold = max((added * settings.sync_floor) >> 10,
                     (background * settings.sync_bg_mul) >> 10)
     return Search(end_window, detect, h, b, peak, background, share, signal,
-                  fold_total, added, min(threshold, 1023), search, burst_signal is not None)
+                  fold_total, added, min(threshold, 1023), search,
+                  burst_mul if burst_signal is not None else 0)
 
 
 def run_fold(events, fold_start, limit, settings, log=None, watch_end=None, burst_signal=0):
     """Epochs from a fold start until a preset or the window limit.
 
-    The second epoch of a fold that ends before window watch_end is judged
-    with the watch condition against the burst signal G of the current burst.
+    An epoch that ends before window watch_end is judged with the watch
+    condition against the burst signal G of the current burst.
     """
     epoch = fold_start
     bins = np.zeros((HYPS, BINS), dtype=np.int64)
@@ -156,9 +159,10 @@ def run_fold(events, fold_start, limit, settings, log=None, watch_end=None, burs
         bins = bins + fold_counts(events, fold_start, epoch, epoch + FOLD_WINDOWS)
         bins = np.minimum(bins, BIN_MAX)
         nxt = epoch + EPOCH_WINDOWS
-        watch = second and watch_end is not None and nxt - 1 < watch_end
+        watch = watch_end is not None and nxt - 1 < watch_end
         result = peak_search(bins, settings, epoch + FOLD_WINDOWS, base if second else 0,
-                             burst_signal if watch else None)
+                             burst_signal if watch else None,
+                             WATCH_SECOND if second else WATCH_FIRST)
         if log is not None:
             log.append(result)
         if result.detect and second:
