@@ -77,6 +77,7 @@ module cpd_acq
   logic                     outcome;
   logic                     outcome_watch;
   logic                     watching;
+  logic                     judged;
   logic                     peak_detect;
   logic                     peak_detect_watch;
   logic                     frame;
@@ -92,8 +93,9 @@ module cpd_acq
   assign outcome       = peak_done ? peak_detect : detect_r;
   assign outcome_watch = peak_done ? peak_detect_watch : detect_watch_r;
 
-  // A fold that may hold payload ends only on the watch minimum
+  // A fold that may hold payload is judged on the watch condition
   assign watching      = watch_r && (i_nco.field != FIELD_NONE);
+  assign judged        = watching ? outcome_watch : outcome;
 
   always_comb begin
     fold_start = 1'b0;
@@ -136,14 +138,14 @@ module cpd_acq
         end
         if (epoch_end) begin
           epoch_r <= '0;
-          if (second_r && (watching ? outcome_watch : outcome)) begin
+          if (second_r && judged) begin
             state_r        <= ACQ_SYNC;
             fold_on_r      <= 1'b0;
             preset_r       <= 1'b1;
             new_preamble_r <= watching;
           end else begin
-            second_r  <= !second_r && outcome;
-            restart_r <= second_r || !outcome;
+            second_r  <= !second_r && judged;
+            restart_r <= second_r || !judged;
           end
         end else begin
           epoch_r <= epoch_r + 1'b1;
@@ -165,6 +167,32 @@ module cpd_acq
       base_signal_r <= peak_signal;
     end
   end
+
+  // Signal of the second epoch at the last preset, the burst signal G
+  logic [SUM4_W-1:0] burst_signal_r;
+  logic [SUM4_W-1:0] added;
+
+  assign added = (peak_signal > base_signal_r) ? peak_signal - base_signal_r : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      burst_signal_r <= '0;
+    end else if (preset_r) begin
+      burst_signal_r <= added;
+    end
+  end
+
+  // Watch condition
+  localparam int SCALED_W = SUM4_W + WATCH_FIRST_SHIFT;
+
+  logic [ TOTAL_W-1:0] peak_total;
+  logic [SCALED_W-1:0] signal_scaled;
+
+  assign signal_scaled = second_r ? SCALED_W'(peak_signal) << WATCH_SECOND_SHIFT
+                                  : SCALED_W'(peak_signal) << WATCH_FIRST_SHIFT;
+  assign peak_detect_watch = peak_detect
+      && ((TOTAL_W'(peak_signal) << WATCH_TOTAL_SHIFT) >= peak_total)
+      && (signal_scaled >= SCALED_W'(burst_signal_r));
 
   // Search outcome of the current epoch
 
@@ -231,7 +259,7 @@ module cpd_acq
       .o_bin         (winner_bin),
       .o_done        (peak_done),
       .o_detect      (peak_detect),
-      .o_detect_watch(peak_detect_watch),
+      .o_total       (peak_total),
       .o_signal      (peak_signal),
       .o_sync_thr    (sync_thr)
   );
