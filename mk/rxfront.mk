@@ -5,10 +5,10 @@
 RXF_BUILD  := $(BUILD_DIR)/rxfront
 RXF_BIN    := $(RXF_BUILD)/obj/cpd_rxfront_tb
 RXF_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDPARAM \
-              -CFLAGS -O1 -j 0 --top-module cpd_rxfront_tb
+              -CFLAGS -O1 -j 3 --top-module cpd_rxfront_tb
 RXF_SRC    := rtl/pkg/cpd_pkg.sv $(shell cat rtl/ingest/ingest.f rtl/track/track.f) \
               dv/unit/rxfront/cpd_rxfront_tb.sv
-RXF_INGEST := basic wrap ppm_pos ppm_neg m32 m64 m128 full winerr sat
+RXF_INGEST := basic wrap ppm_pos ppm_neg m32 m64 m128 full winerr sat limit_low limit_high
 RXF_TRACK  := mode64 nomode los pullin restart stop srst rst acq
 RXF_TESTS  := $(addprefix test-ingest-,$(RXF_INGEST)) $(addprefix test-track-,$(RXF_TRACK))
 

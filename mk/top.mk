@@ -21,6 +21,7 @@ TOP_SCENARIOS := m16-forced header-mode ppm-slip-plus ppm-slip-minus lanes-full 
                  m16-between-m128 buffers-full \
                  truncated-long-gap truncated-short-gap truncated-no-gap \
                  soft-reset reset-first-cycle maxm64-modes noacq-forced
+TOP_SCENARIOS += slot-order-limit
 
 # Long scenarios: acceptance1 runs two 20-codeword bursts, about 440,000
 # cycles and 5 to 10 minutes with its model

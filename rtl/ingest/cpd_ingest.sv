@@ -197,6 +197,8 @@ module cpd_ingest
   // ---------------------------------------------------------------------------
   logic   [BIN_COUNT_W-1:0]                open_count_r;
   logic   [     TSUM_W-1:0]                open_tsum_r;
+  logic   [BIN_COUNT_W-1:0]                carry_count_r;
+  logic   [     TSUM_W-1:0]                carry_tsum_r;
 
   logic   [  WIN_SLOTS-1:0][RAW_CNT_W-1:0] raw_count;
   logic   [  WIN_SLOTS-1:0][   TSUM_W-1:0] slot_tsum;
@@ -210,6 +212,8 @@ module cpd_ingest
   field_e [  WIN_SLOTS-1:0]                slot_field;
   logic   [BIN_COUNT_W-1:0]                open_count_nxt;
   logic   [     TSUM_W-1:0]                open_tsum_nxt;
+  logic   [BIN_COUNT_W-1:0]                carry_count_nxt;
+  logic   [     TSUM_W-1:0]                carry_tsum_nxt;
 
   always_comb begin
     for (int k = 0; k < WIN_SLOTS; k++) begin
@@ -220,6 +224,10 @@ module cpd_ingest
       if (k == 0) begin
         raw_count[k] = raw_count[k] + RAW_CNT_W'(open_count_r);
         slot_tsum[k] = slot_tsum[k] + open_tsum_r;
+      end
+      if (k == 1) begin
+        raw_count[k] = raw_count[k] + RAW_CNT_W'(carry_count_r);
+        slot_tsum[k] = slot_tsum[k] + carry_tsum_r;
       end
       slot_count[k] = (raw_count[k] > RAW_CNT_W'(COUNT_MAX)) ? COUNT_W'(COUNT_MAX)
                                                               : raw_count[k][COUNT_W-1:0];
@@ -237,24 +245,37 @@ module cpd_ingest
       slot_end[k] = !in_next && (idx == IDX_SUM_W'(info_c_r.sym_len) - 1'b1);
     end
 
-    // The first slot not completed stays open into the next window
-    open_count_nxt = '0;
-    open_tsum_nxt  = '0;
+    // The first slot not completed stays open into the next window. A step
+    // shortened by a large correction can end the window less than one tick
+    // into that slot, so the last tick can reach the slot after it, which is
+    // slot 1 of the next window.
+    open_count_nxt  = '0;
+    open_tsum_nxt   = '0;
+    carry_count_nxt = '0;
+    carry_tsum_nxt  = '0;
     for (int k = 0; k < WIN_SLOTS; k++) begin
       if (info_c_r.active && (DONE_W'(k) == done_c_r)) begin
         open_count_nxt = raw_count[k][BIN_COUNT_W-1:0];
         open_tsum_nxt  = slot_tsum[k];
+      end
+      if (info_c_r.active && (DONE_W'(k) == done_c_r + 1'b1)) begin
+        carry_count_nxt = bin_count_r[k];
+        carry_tsum_nxt  = bin_tsum_r[k];
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_srst || flush) begin
-      open_count_r <= '0;
-      open_tsum_r  <= '0;
+      open_count_r  <= '0;
+      open_tsum_r   <= '0;
+      carry_count_r <= '0;
+      carry_tsum_r  <= '0;
     end else begin
-      open_count_r <= open_count_nxt;
-      open_tsum_r  <= open_tsum_nxt;
+      open_count_r  <= open_count_nxt;
+      open_tsum_r   <= open_tsum_nxt;
+      carry_count_r <= carry_count_nxt;
+      carry_tsum_r  <= carry_tsum_nxt;
     end
   end
 
@@ -320,10 +341,10 @@ module cpd_ingest
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // Slots complete in order, so no event lands past the open slot
+  // No event lands past the slot after the open slot
   a_no_late_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
-    info_c_r.active |-> ((bin_count_r >> (BIN_COUNT_W * (int'(done_c_r) + 1))) == '0));
+    info_c_r.active |-> ((bin_count_r >> (BIN_COUNT_W * (int'(done_c_r) + 2))) == '0));
 
   a_done_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
@@ -333,6 +354,11 @@ module cpd_ingest
   a_open_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
     int'(open_count_r) <= FE_LANES);
+
+  // A window that reaches the carried slot has completed 7 slots
+  a_carry_short :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+    (info_c_r.active && (carry_count_nxt != '0)) |-> (int'(done_c_r) == 7));
 `endif
 
 endmodule

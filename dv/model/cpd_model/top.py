@@ -79,6 +79,7 @@ class BurstSpec:
     header_flip: list = field(default_factory=list)
     forced_mode: list = None
     epoch:       int = 0
+    rate_word:   int = None
 
 
 class Scenario:
@@ -145,12 +146,12 @@ class Scenario:
     # -------------------------------------------------------------------------
     # Forced timing words
     # -------------------------------------------------------------------------
-    def forced_words(self, stream, first_slot):
+    def forced_words(self, stream, first_slot, rate_word=None):
         """(S, R, P) that start the NCO so that header symbol 0 begins on time."""
         header_tick = stream.slot_starts[first_slot + HEADER_SLOT]
         seconds = header_tick / photon.TICKS_PER_CYCLE / photon.CLOCK_HZ
         ppm = self.link.ppm + self.link.drift_ppm_s * seconds + self.rate_error_ppm
-        rate = rx.rate_word(ppm)
+        rate = rx.rate_word(ppm) if rate_word is None else rate_word
         start = int(np.floor(header_tick / photon.TICKS_PER_CYCLE)) - 1
         offset = header_tick - start * photon.TICKS_PER_CYCLE
         windows = int(offset // photon.TICKS_PER_CYCLE)
@@ -208,7 +209,8 @@ class Scenario:
         stream = photon.generate([b for _, b, _ in sent], self.link, rng, first_tick,
                                  tail_slots=self.tail_slots)
         stream = photon.scatter_lanes(stream, self.rng("scatter", epoch))
-        starts = [self.forced_words(stream, first) for first in stream.burst_first]
+        starts = [self.forced_words(stream, first, spec.rate_word)
+                  for first, spec in zip(stream.burst_first, specs)]
         for item in self.dense:
             if item.get("epoch", 0) == epoch and "from_cw" in item:
                 item["from"] = self.cw_end_cycle(specs, starts, item["from_cw"])
@@ -287,7 +289,10 @@ class Scenario:
         for item in ranges:
             span = np.arange(item["from"], item["to"])
             cycles.append(span)
-            ticks.append(span * photon.TICKS_PER_CYCLE + rng.integers(0, 128, span.size))
+            if "tick" in item:
+                ticks.append(span * photon.TICKS_PER_CYCLE + item["tick"])
+            else:
+                ticks.append(span * photon.TICKS_PER_CYCLE + rng.integers(0, 128, span.size))
         cycles = np.concatenate(cycles)
         ticks = np.concatenate(ticks)
         order = np.lexsort((ticks, cycles))

@@ -37,6 +37,8 @@ FREQ_LIMIT = 1 << 14
 LOCK_INIT = 8191
 PHASE_MAX = FRAME_L * ONE - 1
 COUNT_MAX = 15
+RATE_LOW = 0x07FF_CB93
+RATE_HIGH = 0x0800_346D
 
 FIELD_NONE, FIELD_PREAMBLE, FIELD_SYNC, FIELD_HEADER, FIELD_PAD, FIELD_PAYLOAD = range(6)
 
@@ -88,6 +90,8 @@ class Frame:
         self.done_window = {}
         self.end_window = None
         self.starts = 0 if acq else 1
+        self.steps = {}
+        self.overlap = 0
 
     # Field and lengths of symbol s (s = -1 is the lead-in)
     def field(self, s):
@@ -185,6 +189,12 @@ class Frame:
             step, self.step_base = self.pending.pop(self.sym)
         start_int = self.pos >> 24
         new_pos = self.pos + step
+
+        # Events past the first slot of the next window
+        self.steps[step] = self.steps.get(step, 0) + 1
+        for tick in ticks:
+            if (self.pos + (tick << 20) + (1 << 19)) >> 24 > new_pos >> 24:
+                self.overlap += 1
         length = self.sym_len(self.sym)
         for k in range(start_int, new_pos >> 24):
             if k < length:
@@ -354,6 +364,8 @@ def build_cycles(rng, p, ticks):
         per_window[tick // TICKS_PER_WIN].append(int(tick))
     cycles = []
     for t in range(p["cycles"]):
+        if p["edge"]:
+            per_window[t] = [t * TICKS_PER_WIN + TICKS_PER_WIN - 1] + per_window[t]
         events = per_window[t][:LANES]
         lanes = []
         order = rng.permutation(LANES)
@@ -404,6 +416,8 @@ BASE = dict(
     pre_syms=0,
     ft_en=1,
     seed=1,
+    rate_word=None,
+    edge=False,
 )
 
 CASES = {
@@ -429,6 +443,10 @@ CASES = {
     "stop": dict(payload_syms=60, extra=["stop"], need="stop"),
     "acq": dict(ft_en=0, pre_syms=60, t_header=25000, eps_ppm=-30.0, rate_ppm=-25.0,
                 need="acq"),
+    "limit_low": dict(rate_word=RATE_LOW, eps_ppm=-50.0, kp=0, ki=0, ns=6.0, edge=True,
+                      payload_syms=3000, need="overlap"),
+    "limit_high": dict(rate_word=RATE_HIGH, eps_ppm=50.0, kp=0, ki=0, ns=6.0, edge=True,
+                       payload_syms=3000, need="step_max"),
 }
 
 
@@ -444,6 +462,8 @@ def make_case(name, overrides=None):
     last_header = second_header if second else p["t_header"]
     p["cycles"] = last_header // TICKS_PER_WIN + burst_slots // 8 + p["tail"]
     rate = NOMINAL + round(NOMINAL * p["rate_ppm"] * 1e-6)
+    if p["rate_word"] is not None:
+        rate = p["rate_word"]
     ticks, _ = photon_ticks(rng, p)
     cycles = build_cycles(rng, p, ticks)
 
@@ -541,6 +561,15 @@ def check_needs(name, p, cycles, result):
         syncs = fr.header_sym
         return (syncs is not None and fr.starts == 1 and fr.sym > syncs + HEADER_SYMS + PAD_SYMS
                 and 45 <= syncs <= 51), f"{syncs} sync symbols before the header"
+    if need in ("overlap", "step_max"):
+        # Largest correction and frequency term at the register limit of R
+        sign = 1 if need == "overlap" else -1
+        extreme = p["rate_word"] - sign * ((FREQ_LIMIT) + CORR_LIMIT)
+        hits = fr.steps.get(extreme, 0)
+        if need == "overlap":
+            return hits > 50 and fr.overlap > 20, \
+                f"{hits} windows at the shortest step, {fr.overlap} events in the overlap"
+        return hits > 50, f"{hits} windows at the longest step"
     if need in ("restart", "srst", "rst", "stop"):
         return len(frames) == 2 and frames[1].sym > HEADER_SYMS + PAD_SYMS, "second frame runs"
     return True, "no corner"
