@@ -3,6 +3,8 @@
 # =============================================================================
 
 TRA_BUILD  := $(BUILD_DIR)/track_accept
+TRA_SEEDS  ?= 20
+TRA_JOBS   ?= 3
 TRA_BIN    := $(TRA_BUILD)/obj/tb_track_accept
 TRA_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               -CFLAGS -O1 -j 2 --top-module tb_track_accept
@@ -29,4 +31,5 @@ test-track-accept-m128: $(TRA_BIN)
 	  --out $(TRA_BUILD)/subset --cases short128
 
 track-acceptance: $(TRA_BIN)
-	$(PYTHON) dv/unit/track_accept/track_accept.py --sim $(TRA_BIN) --out $(TRA_BUILD)/accept
+	$(PYTHON) dv/unit/track_accept/track_accept.py --sim $(TRA_BIN) --out $(TRA_BUILD)/accept \
+	  --seeds $(TRA_SEEDS) --jobs $(TRA_JOBS)

@@ -97,10 +97,15 @@ the NCO and loaded from the loop filter below. When Φ' is at least
 L·2^24, L·2^24 is subtracted and the next symbol begins. A slot whose end
 lies below Φ' (after the wrap, counted in the new symbol) is complete.
 
-The step stays above 7.98 slots, while the last event of a window lies at
-most 7.97 slots past Φ. The last slot reached by the events of one window is
-therefore never later than the first slot of the next, so slots complete in
-order. A window completes 7 to 9 slots.
+Over the legal range of R, I and c the step lies between 7.936 slots
+(0x07EF_8B93) and 8.064 slots (0x0810_746D), so a window completes 7 to 9
+slots. The last tick of a window lies 7.969 slots past Φ. A correction above
+1/32 slot can shorten the step below that, and an event of the last tick
+then lies in the slot after the first slot of the next window. It can never
+lie further, and because the correction is applied in the first window of a
+symbol, that slot is never in the next symbol. cpd_ingest carries the count
+and timing sum of that slot into the next window, so every event is counted
+in its own slot and slots complete in order.
 
 Burst fields
 ------------
@@ -209,11 +214,25 @@ Tracking loop
 Error
 ^^^^^
 
-For every symbol of fields Sync, Header and Payload, the pulse slot is the
-data slot with the highest saturated count, the lowest slot on a tie. The
-error e of the symbol is the timing sum of the pulse slot. It is zero when
-another data slot has the same count, which includes a symbol with no event
-in its data slots. Pad symbols update nothing.
+For every symbol of fields Sync, Header and Payload, the pulse slot p is the
+data slot with the highest saturated count, the lowest slot on a tie. With
+S(j) the timing sum and C(j) the saturated count of data slot j, the pulse
+sum of the symbol is s = S(p) and its error is
+
+   e = S(p) + S(p − 1) − 64·C(p − 1) + S(p + 1) + 64·C(p + 1)
+
+which measures the events of both neighbouring data slots from the centre
+of the pulse slot. When p is the first or the last data slot of the symbol,
+e = 2·S(p). Both are zero when another data slot has the same count as p,
+which includes a symbol with no event in its data slots. e lies between
+−3,408 and 3,408. Pad symbols update nothing.
+
+A pulse that fills its slot moves the pulse sum by only half its offset,
+because the events that cross into a neighbouring slot leave it. The
+neighbour terms restore the full offset and, at ns = 2 and nb = 0.05, cut
+the variance of the phase measured by one symbol about 2.5 times. At the
+first and the last data slot one neighbour is a guard slot, and the doubled
+pulse sum keeps the same gain there.
 
 A tie carries no information on which slot holds the pulse. Taking the
 lower slot's timing sum biases the error of a pulse split across two
@@ -226,11 +245,14 @@ Loop filter
 Each error updates the loop as follows, in two's complement arithmetic with
 >>> the arithmetic right shift.
 
-   c = clamp((e·2^18) >>> kp, −2^20, 2^20)
+   c = clamp((e·2^17) >>> kp, −2^20, 2^20)
 
-   I = clamp(I − ((e·2^16) >>> ki), −2^22, 2^22)
+   I = clamp(I − ((e·2^15) >>> ki), −2^22, 2^22)
 
-c is a one-time phase correction in NCO units and is limited to 1/16 slot.
+Because e has twice the gain of the pulse sum, both shifts are one bit
+smaller than for the pulse sum, and the loop keeps the dynamics that the
+gain schedule below was set for. c is a one-time phase correction in NCO
+units and is limited to 1/16 slot.
 I is the frequency term in 1/256 of an NCO unit, and I >>> 8 is added to
 the step of every window. The 8 extra bits keep a large shift from rounding
 every update down, which would bias the phase. I is limited to ±2^14 NCO
@@ -305,11 +327,11 @@ Lock
 ^^^^
 
 The error average A is a 13-bit value, set to 8191 at a start and updated
-with every error as
+with the pulse sum of every symbol that updates the loop as
 
-   A = A + |e| − (A >> 4)
+   A = A + |s| − (A >> 4)
 
-so that A settles at 16 times the mean of |e|. o_lock is asserted while a
+so that A settles at 16 times the mean of |s|. o_lock is asserted while a
 frame is running and A ≤ i_lock_thr.
 
 Loss of signal

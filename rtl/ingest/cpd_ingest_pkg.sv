@@ -26,6 +26,7 @@ package cpd_ingest_pkg;
   // ---------------------------------------------------------------------------
   localparam int TVAL_W = 6;
   localparam int TSUM_W = 10;
+  localparam int ERR_W = 13;
   localparam int BIN_COUNT_W = 4;
 
   // ---------------------------------------------------------------------------

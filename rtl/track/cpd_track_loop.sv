@@ -36,11 +36,11 @@ module cpd_track_loop
 );
 
   localparam int TREE_N = 16;
-  localparam int ERR_SHIFT_W = TSUM_W + 18;
+  localparam int ERR_SHIFT_W = ERR_W + 17;
   // The frequency term keeps 8 bits below the step's LSB, so that shifts KI
   // above 8 do not round every update down and bias the phase.
   localparam int INT_FRAC_W = 8;
-  localparam int INT_STEP_W = TSUM_W + 8 + INT_FRAC_W;
+  localparam int INT_STEP_W = ERR_W + 8 + INT_FRAC_W;
   localparam int INTEG_W = FREQ_W + INT_FRAC_W;
   localparam int INTEG_LIMIT = FREQ_LIMIT << INT_FRAC_W;
   localparam int FIFO_DEPTH = 4;
@@ -50,6 +50,7 @@ module cpd_track_loop
   typedef struct packed {
     logic [COUNT_W-1:0] count;
     logic [TSUM_W-1:0]  tsum;
+    logic [ERR_W-1:0]   error;
     logic               tie;
   } cand_t;
 
@@ -82,6 +83,96 @@ module cpd_track_loop
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Slot batch and its neighbours
+  // ---------------------------------------------------------------------------
+  // The batch is held for one cycle, so that the first slot of the next
+  // window is known as the neighbour of its last slot.
+  logic   [WIN_SLOTS-1:0]              batch_valid_r;
+  logic   [WIN_SLOTS-1:0][COUNT_W-1:0] batch_count_r;
+  logic   [WIN_SLOTS-1:0][ TSUM_W-1:0] batch_tsum_r;
+  logic   [WIN_SLOTS-1:0]              batch_last_r;
+  field_e [WIN_SLOTS-1:0]              batch_field_r;
+  logic                                prev_open_r;
+  logic   [  COUNT_W-1:0]              prev_count_r;
+  logic   [   TSUM_W-1:0]              prev_tsum_r;
+  logic                                prev_open_nxt;
+  logic   [  COUNT_W-1:0]              prev_count_nxt;
+  logic   [   TSUM_W-1:0]              prev_tsum_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      batch_valid_r <= '0;
+      prev_open_r   <= 1'b0;
+    end else begin
+      batch_valid_r <= i_stats_en ? i_slot_valid : '0;
+      prev_open_r   <= prev_open_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    batch_count_r <= i_slot_count;
+    batch_tsum_r  <= i_slot_tsum;
+    batch_last_r  <= i_slot_last;
+    batch_field_r <= i_slot_field;
+    prev_count_r  <= prev_count_nxt;
+    prev_tsum_r   <= prev_tsum_nxt;
+  end
+
+  // Last slot of the batch, kept while its symbol goes on
+  always_comb begin
+    prev_open_nxt  = prev_open_r;
+    prev_count_nxt = prev_count_r;
+    prev_tsum_nxt  = prev_tsum_r;
+    for (int k = 0; k < WIN_SLOTS; k++) begin
+      if (batch_valid_r[k]) begin
+        prev_open_nxt  = !batch_last_r[k];
+        prev_count_nxt = batch_count_r[k];
+        prev_tsum_nxt  = batch_tsum_r[k];
+      end
+    end
+  end
+
+  // Timing sum of a neighbour, as seen from the slot early_term or late_term it
+  function automatic logic signed [ERR_W-1:0] early_side(input logic [COUNT_W-1:0] count,
+                                                          input logic [TSUM_W-1:0] tsum);
+    return ERR_W'(signed'(tsum)) - signed'(ERR_W'({count, 6'd0}));
+  endfunction
+
+  function automatic logic signed [ERR_W-1:0] late_side(input logic [COUNT_W-1:0] count,
+                                                         input logic [TSUM_W-1:0] tsum);
+    return ERR_W'(signed'(tsum)) + signed'(ERR_W'({count, 6'd0}));
+  endfunction
+
+  logic [WIN_SLOTS-1:0][ERR_W-1:0] slot_error;
+
+  always_comb begin
+    for (int k = 0; k < WIN_SLOTS; k++) begin
+      logic                    early_ok;
+      logic                    late_ok;
+      logic signed [ERR_W-1:0] early_term;
+      logic signed [ERR_W-1:0] late_term;
+      if (k == 0) begin
+        early_ok = prev_open_r;
+        early_term    = early_side(prev_count_r, prev_tsum_r);
+      end else begin
+        early_ok = batch_valid_r[k-1] && !batch_last_r[k-1];
+        early_term    = early_side(batch_count_r[k-1], batch_tsum_r[k-1]);
+      end
+      late_ok = !batch_last_r[k];
+      if ((k < WIN_SLOTS - 1) && batch_valid_r[(k+1)%WIN_SLOTS]) begin
+        late_term = late_side(batch_count_r[(k+1)%WIN_SLOTS], batch_tsum_r[(k+1)%WIN_SLOTS]);
+      end else begin
+        late_term = late_side(i_slot_count[0], i_slot_tsum[0]);
+      end
+      if (early_ok && late_ok) begin
+        slot_error[k] = ERR_W'(signed'(batch_tsum_r[k])) + early_term + late_term;
+      end else begin
+        slot_error[k] = ERR_W'(signed'(batch_tsum_r[k])) <<< 1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Candidates of the ending and the starting symbol
   // ---------------------------------------------------------------------------
   cand_t  [TREE_N-1:0] pre_leaves;
@@ -99,17 +190,27 @@ module cpd_track_loop
       post_leaves[k] = '0;
     end
     for (int k = 0; k < WIN_SLOTS; k++) begin
-      if (i_slot_valid[k] && !seen) begin
-        pre_leaves[k] = '{count: i_slot_count[k], tsum: i_slot_tsum[k], tie: 1'b0};
+      if (batch_valid_r[k] && !seen) begin
+        pre_leaves[k] = '{
+            count: batch_count_r[k],
+            tsum: batch_tsum_r[k],
+            error: slot_error[k],
+            tie: 1'b0
+        };
       end
-      if (i_slot_valid[k] && seen) begin
-        post_leaves[k] = '{count: i_slot_count[k], tsum: i_slot_tsum[k], tie: 1'b0};
+      if (batch_valid_r[k] && seen) begin
+        post_leaves[k] = '{
+            count: batch_count_r[k],
+            tsum: batch_tsum_r[k],
+            error: slot_error[k],
+            tie: 1'b0
+        };
       end
-      if (i_slot_valid[k] && i_slot_last[k] && !seen) begin
+      if (batch_valid_r[k] && batch_last_r[k] && !seen) begin
         has_last  = 1'b1;
-        end_field = i_slot_field[k];
+        end_field = batch_field_r[k];
       end
-      seen = seen | (i_slot_valid[k] && i_slot_last[k]);
+      seen = seen | (batch_valid_r[k] && batch_last_r[k]);
     end
   end
 
@@ -124,16 +225,11 @@ module cpd_track_loop
       post_best_r <= '0;
       has_last_r  <= 1'b0;
       end_field_r <= FIELD_NONE;
-    end else if (i_stats_en) begin
+    end else begin
       pre_best_r  <= best_of(pre_leaves);
       post_best_r <= best_of(post_leaves);
       has_last_r  <= has_last;
       end_field_r <= end_field;
-    end else begin
-      pre_best_r  <= '0;
-      post_best_r <= '0;
-      has_last_r  <= 1'b0;
-      end_field_r <= FIELD_NONE;
     end
   end
 
@@ -150,7 +246,8 @@ module cpd_track_loop
   logic                   stop_req_r;
   logic  [ SYM_TAG_W-1:0] stop_target_r;
   logic                   err_valid_r;
-  logic  [    TSUM_W-1:0] err_r;
+  logic  [     ERR_W-1:0] err_r;
+  logic  [    TSUM_W-1:0] lock_err_r;
   logic  [ SYM_TAG_W-1:0] err_tag_r;
   logic                   sym_payload;
 
@@ -170,6 +267,7 @@ module cpd_track_loop
       stop_target_r <= '0;
       err_valid_r   <= 1'b0;
       err_r         <= '0;
+      lock_err_r    <= '0;
       err_tag_r     <= '0;
     end else begin
       run_best_r  <= has_last_r ? post_best_r : sym_best;
@@ -178,7 +276,8 @@ module cpd_track_loop
         end_tag_r <= end_tag_r + 1'b1;
       end
       if (sym_loop) begin
-        err_r      <= sym_best.tie ? '0 : sym_best.tsum;
+        err_r      <= sym_best.tie ? '0 : sym_best.error;
+        lock_err_r <= sym_best.tie ? '0 : sym_best.tsum;
         err_tag_r  <= end_tag_r;
         dark_run_r <= dark_run_nxt;
         if ((i_los_syms != '0) && (dark_run_nxt >= i_los_syms) && !stop_req_r) begin
@@ -255,8 +354,8 @@ module cpd_track_loop
     end
   end
 
-  // Lock after this symbol's update, counted in time for the next symbol
-  assign err_abs = err_r[TSUM_W-1] ? -err_r : err_r;
+  // Lock late_term this symbol's update, counted in time for the next symbol
+  assign err_abs = lock_err_r[TSUM_W-1] ? -lock_err_r : lock_err_r;
   assign lock_avg_nxt = lock_avg_r + LOCK_AVG_W'(err_abs) - (lock_avg_r >> 4);
   assign lock_now = LOCK_LEVEL_W'(lock_avg_nxt) <= i_lock_thr;
 
@@ -300,7 +399,7 @@ module cpd_track_loop
   logic                          lock_r;
 
   always_comb begin
-    prop_full = (ERR_SHIFT_W'(signed'(err_r)) <<< 18) >>> kp_eff_r;
+    prop_full = (ERR_SHIFT_W'(signed'(err_r)) <<< 17) >>> kp_eff_r;
     if (prop_full > ERR_SHIFT_W'(CORR_LIMIT)) begin
       corr = CORR_W'(CORR_LIMIT);
     end else if (prop_full < -ERR_SHIFT_W'(CORR_LIMIT)) begin
@@ -309,7 +408,7 @@ module cpd_track_loop
       corr = CORR_W'(prop_full);
     end
 
-    int_step  = (INT_STEP_W'(signed'(err_r)) <<< (8 + INT_FRAC_W)) >>> ki_eff_r;
+    int_step  = (INT_STEP_W'(signed'(err_r)) <<< (7 + INT_FRAC_W)) >>> ki_eff_r;
     integ_sum = (INT_STEP_W + 2)'(integ_r) - (INT_STEP_W + 2)'(int_step);
     if (integ_sum > (INT_STEP_W + 2)'(INTEG_LIMIT)) begin
       integ_nxt = INTEG_W'(INTEG_LIMIT);
@@ -421,19 +520,19 @@ module cpd_track_loop
   a_fifo_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_corr_pop |-> o_corr_valid);
 
-  // A correction reaches the queue before the NCO enters its target symbol
+  // A correction reaches the queue early_term the NCO enters its target symbol
   a_corr_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     (push_r && i_nco_active) |-> ((push_tag_r - i_nco_sym) != '0) && ((push_tag_r - i_nco_sym) <= SYM_TAG_W'(LOOP_DELAY)));
 
-  // A stop is known before the window that holds its symbol start is planned
+  // A stop is known early_term the window that holds its symbol start is planned
   a_stop_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     (sym_loop && !stop_req_r && (i_los_syms != '0) && (dark_run_nxt >= i_los_syms) && i_nco_active)
       |-> ((end_tag_r + SYM_TAG_W'(LOOP_DELAY) - i_nco_sym) >= SYM_TAG_W'(2)));
 
   // Symbol ends are at least 2 cycles apart, so the count of the previous
-  // symbol is in before the next gains are formed
+  // symbol is in early_term the next gains are formed
   a_gear_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) sym_loop |-> !err_valid_r);
 

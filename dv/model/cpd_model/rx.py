@@ -105,13 +105,26 @@ class Symbol:
     def pulse_slot(self):
         return int(np.argmax(self.counts[:self.data]))
 
-    def loop_error(self):
-        # a tied pulse count, or a symbol with no event, gives no error
+    def tied(self):
         data = self.counts[:self.data]
-        pulse = self.pulse_slot()
-        if np.count_nonzero(data == data[pulse]) > 1:
+        return np.count_nonzero(data == data[self.pulse_slot()]) > 1
+
+    def pulse_sum(self):
+        # a tied pulse count, or a symbol with no event, gives zero
+        if self.tied():
             return 0
-        return int(self.tsum[pulse])
+        return int(self.tsum[self.pulse_slot()])
+
+    def loop_error(self):
+        # neighbours measured from the pulse slot centre, doubled sum at an edge
+        if self.tied():
+            return 0
+        p = self.pulse_slot()
+        if p == 0 or p == self.data - 1:
+            return 2 * int(self.tsum[p])
+        early = int(self.tsum[p - 1]) - 64 * int(self.counts[p - 1])
+        late = int(self.tsum[p + 1]) + 64 * int(self.counts[p + 1])
+        return int(self.tsum[p]) + early + late
 
     def length_shift(self):
         if self.field != FIELD_PAYLOAD:
@@ -260,12 +273,12 @@ class FrameRunner:
                 kp, ki = loop_shifts(cfg, stage, locked_count, length_shift)
 
                 error = completed.loop_error()
-                proportional = clamp((error << 18) >> kp, -C_LIMIT, C_LIMIT)
-                integral = clamp(integral - ((error << 16) >> ki), -I_LIMIT, I_LIMIT)
+                proportional = clamp((error << 17) >> kp, -C_LIMIT, C_LIMIT)
+                integral = clamp(integral - ((error << 15) >> ki), -I_LIMIT, I_LIMIT)
                 pending[completed.index + LOOP_DELAY] = (proportional, integral)
 
                 # lock, and the locked count for the next symbol's shifts
-                average = average + abs(error) - (average >> 4)
+                average = average + abs(completed.pulse_sum()) - (average >> 4)
                 locked = average <= cfg.lock_thr
                 if locked:
                     locked_count = min(locked_count + 1, LOCKED_MAX)

@@ -162,14 +162,24 @@ class Frame:
             if self.count(s, j) > self.count(s, best_j):
                 best_j = j
         best_count = self.count(s, best_j)
-        e = self.slots.get((s, best_j), (0, 0))[1]
+
+        def tsum(j):
+            return self.slots.get((s, j), (0, 0))[1]
+
+        pulse = tsum(best_j)
+        if best_j in (0, m - 1):
+            e = 2 * pulse
+        else:
+            e = (pulse + tsum(best_j - 1) - 64 * self.count(s, best_j - 1)
+                 + tsum(best_j + 1) + 64 * self.count(s, best_j + 1))
         if sum(self.count(s, j) == best_count for j in range(m)) > 1:
             e = 0
+            pulse = 0
         cfg = self.cfg
         kp, ki = self.gains(field)
-        corr = clamp((e << 18) >> kp, -CORR_LIMIT, CORR_LIMIT)
-        self.integ = clamp(self.integ - ((e << 16) >> ki), -FREQ_LIMIT << 8, FREQ_LIMIT << 8)
-        self.lock_avg = self.lock_avg + abs(e) - (self.lock_avg >> 4)
+        corr = clamp((e << 17) >> kp, -CORR_LIMIT, CORR_LIMIT)
+        self.integ = clamp(self.integ - ((e << 15) >> ki), -FREQ_LIMIT << 8, FREQ_LIMIT << 8)
+        self.lock_avg = self.lock_avg + abs(pulse) - (self.lock_avg >> 4)
         if self.lock_avg <= cfg["lock_thr"]:
             self.gear_count = min(self.gear_count + 1, GEAR_COUNT_MAX)
         step = self.rate + (self.integ >> 8)

@@ -7,6 +7,7 @@ import argparse
 import os
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 from dataclasses import dataclass
 
 import numpy as np
@@ -67,7 +68,8 @@ CASES = {
     "short128":   Case(3, True, -40.0, 1.0, -8.0, 3000),
     "shortacq16": Case(0, False, -45.0, 1.0, 0.0, 4000),
 }
-ACCEPTANCE = ["ft16", "ft128", "acq16", "acq128", "stress16", "stress128", "wide16", "wide128"]
+ACCEPTANCE = ["ft16", "ft128", "acq16", "acq128", "stress16", "stress128", "wide16", "wide128",
+              "short16", "short128", "shortacq16"]
 SUBSET     = ["short16", "shortacq16"]
 
 
@@ -186,6 +188,11 @@ def measure(name, case, stream, burst, forced, log, marks):
     if locked.size == 0:
         return f"{name}: never locked", errors + ["never locked"]
     span = after[after >= locked[0]]
+
+    # Symbols from the first o_lock of the frame to the first one measured
+    lock_first = np.flatnonzero(framed & (locks == 1))
+    since_lock = int(np.count_nonzero(framed & (np.arange(windows.size) >= lock_first[0])
+                                      & (np.arange(windows.size) < span[0])))
     payload = span[fields[span] == FIELD_PAYLOAD]
     rms = float(np.sqrt(np.mean(error[span] ** 2)))
     mean = float(np.mean(error[span]))
@@ -195,11 +202,12 @@ def measure(name, case, stream, burst, forced, log, marks):
     report = (f"{name}: M={code.m_of(case.m_code)} {'forced' if case.forced else 'acquisition'} "
               f"{case.ppm:+.1f} ppm drift {case.drift_ppm_s:g} ppm/s{drift_note}, "
               f"gains {case.track_kp}/{case.track_ki}, "
-              f"{span.size} symbols measured ({payload.size} payload), rms {rms:.4f} slot, "
+              f"{span.size} symbols measured ({payload.size} payload) from {since_lock} "
+              f"after lock, rms {rms:.4f} slot, "
               f"mean {mean:+.4f}, peak {peak:.3f}, o_lock {100 * lock_share:.1f}%")
     if rms > RMS_TARGET:
         errors.append(f"rms {rms:.4f} slot above {RMS_TARGET}")
-    return report, errors
+    return report, errors, rms
 
 
 # -----------------------------------------------------------------------------
@@ -211,9 +219,13 @@ def run_one(name, sim, out, seed):
     forced = write_case(folder, case, link, stream, rng)
     result = subprocess.run([sim, f"+case={folder}"], capture_output=True, text=True)
     if result.returncode != 0:
-        return f"{name}: simulation failed", [result.stdout[-2000:] + result.stderr[-2000:]]
+        return (f"{name}: simulation failed", [result.stdout[-2000:] + result.stderr[-2000:]],
+                float("inf"))
     log, marks = read_log(os.path.join(folder, "log.txt"))
-    return measure(name, case, stream, burst, forced, log, marks)
+    outcome = measure(name, case, stream, burst, forced, log, marks)
+    if len(outcome) == 2:
+        return outcome[0], outcome[1], float("inf")
+    return outcome
 
 
 def main():
@@ -223,17 +235,31 @@ def main():
     parser.add_argument("--cases", nargs="+", default=ACCEPTANCE)
     parser.add_argument("--subset", action="store_true")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--seeds", type=int, default=1, help="seeds from --seed on")
+    parser.add_argument("--jobs", type=int, default=1)
     args = parser.parse_args()
 
     names = SUBSET if args.subset else args.cases
+    seeds = list(range(args.seed, args.seed + args.seeds))
+    runs = [(name, seed) for name in names for seed in seeds]
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda run: run_one(run[0], args.sim, args.out, run[1]), runs))
+
     failed = 0
-    for name in names:
-        report, errors = run_one(name, args.sim, args.out, args.seed)
-        print(report, flush=True)
+    worst = {}
+    for (name, seed), (report, errors, rms) in zip(runs, results):
+        print(f"seed {seed} {report}")
         for error in errors:
             print(f"  ERROR: {error}")
         failed += bool(errors)
-    print(f"{len(names) - failed} of {len(names)} cases within {RMS_TARGET} slot rms")
+        if name not in worst or rms > worst[name][0]:
+            worst[name] = (rms, seed)
+    if len(seeds) > 1:
+        print(f"Worst seed of {len(seeds)} per case (seeds {seeds[0]} to {seeds[-1]}):")
+        for name in names:
+            rms, seed = worst[name]
+            print(f"  {name:11s} rms {rms:.4f} slot at seed {seed}")
+    print(f"{len(runs) - failed} of {len(runs)} runs within {RMS_TARGET} slot rms")
     return 1 if failed else 0
 
 
