@@ -355,55 +355,51 @@ Tracking accuracy
 
 The tracking run (make track-acceptance) drives cpd_ingest, cpd_track and
 cpd_acq with bursts at ns = 2 and nb = 0.05 and a drift of 1 ppm/s. The
-slot-phase error is Φ at the first window of every symbol against the
-sent slot clock, taken modulo one slot, and a symbol whose Φ does not fall
-on the sent symbol grid counts as a slip. The loop runs with the default
-shifts and its gain schedule. The host writes the same shifts again once
-o_lock is set, 1,500 symbols after the frame start, except in the cases
-without a gain write. The error is measured from 2,000 symbols after the
-frame start to the end of the burst. The target is an RMS error of at most
-0.03 slot. The results are given in the following table.
+slot-phase error is Φ at the first window of every symbol against the sent
+slot clock, taken modulo one slot, and a symbol whose Φ does not fall on the
+sent symbol grid counts as a slip. The loop runs with the default shifts and
+its gain schedule. The host writes the same shifts again once o_lock is set,
+1,500 symbols after the frame start, except in the cases without a gain
+write.
 
-================ ==== ================= =========== ==========
-Case             M    Timing            Drift       RMS (slot)
-================ ==== ================= =========== ==========
-Forced           16   +30 ppm, 8 ppm    1 ppm/s     0.018
-Forced           128  −40 ppm, −8 ppm   1 ppm/s     0.014
-Acquisition      16   +45 ppm           1 ppm/s     0.017
-Acquisition      128  −45 ppm           1 ppm/s     0.021
-Stress           16   −20 ppm           10⁴ ppm/s   0.016
-Stress           128  +20 ppm, acq.     2·10³ ppm/s 0.015
-No gain write    16   +30 ppm, 8 ppm    1 ppm/s     0.015
-No gain write    128  −40 ppm, −8 ppm   1 ppm/s     0.015
-================ ==== ================= =========== ==========
+The RMS error is taken over every symbol from the 2,000th symbol after the
+frame start to the end of the burst. In these runs o_lock is first set
+within 68 symbols of the frame start, so the measurement begins 1,932 to
+2,000 symbols after the lock indication. The target is an RMS error of at
+most 0.03 slot, with no slip, at each of 20 seeds per case. The short cases
+are the forced bursts of make test (4,000 symbols at M=16, 3,000 at M=128)
+and a short burst through acquisition at M=16. make test runs seed 1 of the
+three short cases.
+
+The worst seed of each case is given in the following table, with the mean
+RMS error over the 20 seeds. No run slipped.
+
+============= ==== ================= =========== ====== ======= ==== =======
+Case          M    Timing            Drift       Mean   Worst   Seed Misses
+============= ==== ================= =========== ====== ======= ==== =======
+Forced        16   +30 ppm, 8 ppm    1 ppm/s     0.014  0.024   18   0
+Forced        128  −40 ppm, −8 ppm   1 ppm/s     0.013  0.028   20   0
+Acquisition   16   +45 ppm           1 ppm/s     0.014  0.020   15   0
+Acquisition   128  −45 ppm           1 ppm/s     0.017  0.045   17   3
+Stress        16   −20 ppm           10⁴ ppm/s   0.013  0.019   7    0
+Stress        128  +20 ppm, acq.     2·10³ ppm/s 0.021  0.058   6    3
+No gain write 16   +30 ppm, 8 ppm    1 ppm/s     0.014  0.023   14   0
+No gain write 128  −40 ppm, −8 ppm   1 ppm/s     0.016  0.028   8    0
+Short forced  16   +30 ppm, 8 ppm    1 ppm/s     0.019  0.036   15   3
+Short forced  128  −40 ppm, −8 ppm   1 ppm/s     0.013  0.027   19   0
+Short acq.    16   −45 ppm           1 ppm/s     0.015  0.045   4    1
+============= ==== ================= =========== ====== ======= ==== =======
 
 The second figure of a forced case is the error of the programmed rate.
-Every case meets the target without a slip.
-
-The RMS error of one burst varies with the photon draw, because the settled
-loop wanders slowly. The same cases were run with seeds 2 to 5, and the
-results are given in the following table. The short cases are the forced
-bursts of make test (4,000 symbols at M=16, 3,000 at M=128). The short
-burst at M=128 is measured over payload symbols 864 to 2,000, where a
-least-squares estimate of phase and rate from the same symbols still has
-an error of about 0.03 slot, so that case can pass or fail with the draw.
-
-=============== ==== ============= ===================================
-Case            M    RMS (slot)    Note
-=============== ==== ============= ===================================
-Forced          16   0.012–0.019
-Forced          128  0.010–0.021
-Acquisition     128  0.020–0.034   Above 0.03 with seed 4
-Short forced    16   0.009–0.038   Above 0.03 with seed 3
-Short forced    128  0.015–0.036   Above 0.03 with seeds 2, 4 and 5
-Acquisition     16   not measured  New-preamble watch ends the burst
-=============== ==== ============= ===================================
-
-With seeds 2 to 5 the M=16 burst through acquisition was ended in its
-payload by a preamble detection of the new-preamble watch. The acquisition
-reference makes the same detection on the same events, so those runs do
-not measure the loop. make test runs short forced
-bursts at M=16 and M=128 and a short burst through acquisition at M=16.
+Misses counts the seeds above 0.03 slot. The target is not yet met in four
+cases. Every miss is a slowly decaying offset rather than noise, because the
+mean error of each of those runs is at least 0.8 of its RMS error. In the
+forced cases at M=16 the mean error over symbols 1,000 to 2,000, averaged
+over the seeds, is +0.014 to +0.018 slot, against −0.002 to −0.005 slot in
+the cases through acquisition, so the offset is the programmed rate error,
+which the Forced stage takes up too slowly. The offsets of the cases at
+M=128 through acquisition have not been traced to a cause. In the stress case at M=128 the loop also lags the drift, by about 0.02 slot
+as estimated from the drift and the integral gain.
 
 Unit signals
 ------------
