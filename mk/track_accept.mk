@@ -20,8 +20,10 @@ $(TRA_BIN): $(TRA_SRC)
 	$(VERILATOR) $(TRA_VFLAGS) --Mdir $(TRA_BUILD)/obj -f dv/unit/track_accept/track_accept.f \
 	  -o tb_track_accept > $(TRA_BUILD)/build.log 2>&1 || { cat $(TRA_BUILD)/build.log; exit 1; }
 
-# CI runs short bursts at M=16 and M=128. track-acceptance runs the long
-# bursts, forced and through acquisition, the stress cases and the reset gains.
+# CI runs short bursts at M=16 and M=128 at one seed. track-acceptance runs
+# every case, the long bursts, forced and through acquisition, the stress
+# cases, the reset gains and the short bursts, at TRA_SEEDS seeds each, and
+# reports the worst seed of each case.
 test-track-accept-subset: $(TRA_BIN)
 	$(PYTHON) dv/unit/track_accept/track_accept.py --sim $(TRA_BIN) \
 	  --out $(TRA_BUILD)/subset --subset
