@@ -3,6 +3,8 @@
 # =============================================================================
 
 TRA_BUILD  := $(BUILD_DIR)/track_accept
+TRA_SEEDS  ?= 20
+TRA_JOBS   ?= 3
 TRA_BIN    := $(TRA_BUILD)/obj/tb_track_accept
 TRA_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               -CFLAGS -O1 -j 2 --top-module tb_track_accept $(SIM_VFLAGS)
@@ -18,8 +20,10 @@ $(TRA_BIN): $(TRA_SRC)
 	$(VERILATOR) $(TRA_VFLAGS) --Mdir $(TRA_BUILD)/obj -f dv/unit/track_accept/track_accept.f \
 	  -o tb_track_accept > $(TRA_BUILD)/build.log 2>&1 || { cat $(TRA_BUILD)/build.log; exit 1; }
 
-# CI runs short bursts at M=16 and M=128. track-acceptance runs the long
-# bursts, forced and through acquisition, the stress cases and the reset gains.
+# CI runs short bursts at M=16 and M=128 at one seed. track-acceptance runs
+# every case, the long bursts, forced and through acquisition, the stress
+# cases, the reset gains and the short bursts, at TRA_SEEDS seeds each, and
+# reports the worst seed of each case.
 test-track-accept-subset: $(TRA_BIN)
 	SIM_BIN=$(TRA_BIN) $(SIM_ENV) $(PYTHON) dv/unit/track_accept/track_accept.py --sim dv/bin/simrun \
 	  --out $(TRA_BUILD)/subset --subset
@@ -30,4 +34,4 @@ test-track-accept-m128: $(TRA_BIN)
 
 track-acceptance: $(TRA_BIN)
 	SIM_BIN=$(TRA_BIN) $(SIM_ENV) $(PYTHON) dv/unit/track_accept/track_accept.py --sim dv/bin/simrun \
-	  --out $(TRA_BUILD)/accept
+	  --out $(TRA_BUILD)/accept --seeds $(TRA_SEEDS) --jobs $(TRA_JOBS)

@@ -97,10 +97,15 @@ the NCO and loaded from the loop filter below. When Φ' is at least
 L·2^24, L·2^24 is subtracted and the next symbol begins. A slot whose end
 lies below Φ' (after the wrap, counted in the new symbol) is complete.
 
-The step stays above 7.98 slots, while the last event of a window lies at
-most 7.97 slots past Φ. The last slot reached by the events of one window is
-therefore never later than the first slot of the next, so slots complete in
-order. A window completes 7 to 9 slots.
+Over the legal range of R, I and c the step lies between 7.936 slots
+(0x07EF_8B93) and 8.064 slots (0x0810_746D), so a window completes 7 to 9
+slots. The last tick of a window lies 7.969 slots past Φ. A correction above
+1/32 slot can shorten the step below that, and an event of the last tick
+then lies in the slot after the first slot of the next window. It can never
+lie further, and because the correction is applied in the first window of a
+symbol, that slot is never in the next symbol. cpd_ingest carries the count
+and timing sum of that slot into the next window, so every event is counted
+in its own slot and slots complete in order.
 
 Burst fields
 ------------
@@ -209,11 +214,25 @@ Tracking loop
 Error
 ^^^^^
 
-For every symbol of fields Sync, Header and Payload, the pulse slot is the
-data slot with the highest saturated count, the lowest slot on a tie. The
-error e of the symbol is the timing sum of the pulse slot. It is zero when
-another data slot has the same count, which includes a symbol with no event
-in its data slots. Pad symbols update nothing.
+For every symbol of fields Sync, Header and Payload, the pulse slot p is the
+data slot with the highest saturated count, the lowest slot on a tie. With
+S(j) the timing sum and C(j) the saturated count of data slot j, the pulse
+sum of the symbol is s = S(p) and its error is
+
+   e = S(p) + S(p − 1) − 64·C(p − 1) + S(p + 1) + 64·C(p + 1)
+
+which measures the events of both neighbouring data slots from the centre
+of the pulse slot. When p is the first or the last data slot of the symbol,
+e = 2·S(p). Both are zero when another data slot has the same count as p,
+which includes a symbol with no event in its data slots. e lies between
+−3,408 and 3,408. Pad symbols update nothing.
+
+A pulse that fills its slot moves the pulse sum by only half its offset,
+because the events that cross into a neighbouring slot leave it. The
+neighbour terms restore the full offset and, at ns = 2 and nb = 0.05, cut
+the variance of the phase measured by one symbol about 2.5 times. At the
+first and the last data slot one neighbour is a guard slot, and the doubled
+pulse sum keeps the same gain there.
 
 A tie carries no information on which slot holds the pulse. Taking the
 lower slot's timing sum biases the error of a pulse split across two
@@ -226,11 +245,14 @@ Loop filter
 Each error updates the loop as follows, in two's complement arithmetic with
 >>> the arithmetic right shift.
 
-   c = clamp((e·2^18) >>> kp, −2^20, 2^20)
+   c = clamp((e·2^17) >>> kp, −2^20, 2^20)
 
-   I = clamp(I − ((e·2^16) >>> ki), −2^22, 2^22)
+   I = clamp(I − ((e·2^15) >>> ki), −2^22, 2^22)
 
-c is a one-time phase correction in NCO units and is limited to 1/16 slot.
+Because e has twice the gain of the pulse sum, both shifts are one bit
+smaller than for the pulse sum, and the loop keeps the dynamics that the
+gain schedule below was set for. c is a one-time phase correction in NCO
+units and is limited to 1/16 slot.
 I is the frequency term in 1/256 of an NCO unit, and I >>> 8 is added to
 the step of every window. The 8 extra bits keep a large shift from rounding
 every update down, which would bias the phase. I is limited to ±2^14 NCO
@@ -305,11 +327,11 @@ Lock
 ^^^^
 
 The error average A is a 13-bit value, set to 8191 at a start and updated
-with every error as
+with the pulse sum of every symbol that updates the loop as
 
-   A = A + |e| − (A >> 4)
+   A = A + |s| − (A >> 4)
 
-so that A settles at 16 times the mean of |e|. o_lock is asserted while a
+so that A settles at 16 times the mean of |s|. o_lock is asserted while a
 frame is running and A ≤ i_lock_thr.
 
 Loss of signal
@@ -333,55 +355,51 @@ Tracking accuracy
 
 The tracking run (make track-acceptance) drives cpd_ingest, cpd_track and
 cpd_acq with bursts at ns = 2 and nb = 0.05 and a drift of 1 ppm/s. The
-slot-phase error is Φ at the first window of every symbol against the
-sent slot clock, taken modulo one slot, and a symbol whose Φ does not fall
-on the sent symbol grid counts as a slip. The loop runs with the default
-shifts and its gain schedule. The host writes the same shifts again once
-o_lock is set, 1,500 symbols after the frame start, except in the cases
-without a gain write. The error is measured from 2,000 symbols after the
-frame start to the end of the burst. The target is an RMS error of at most
-0.03 slot. The results are given in the following table.
+slot-phase error is Φ at the first window of every symbol against the sent
+slot clock, taken modulo one slot, and a symbol whose Φ does not fall on the
+sent symbol grid counts as a slip. The loop runs with the default shifts and
+its gain schedule. The host writes the same shifts again once o_lock is set,
+1,500 symbols after the frame start, except in the cases without a gain
+write.
 
-================ ==== ================= =========== ==========
-Case             M    Timing            Drift       RMS (slot)
-================ ==== ================= =========== ==========
-Forced           16   +30 ppm, 8 ppm    1 ppm/s     0.018
-Forced           128  −40 ppm, −8 ppm   1 ppm/s     0.014
-Acquisition      16   +45 ppm           1 ppm/s     0.017
-Acquisition      128  −45 ppm           1 ppm/s     0.021
-Stress           16   −20 ppm           10⁴ ppm/s   0.016
-Stress           128  +20 ppm, acq.     2·10³ ppm/s 0.015
-No gain write    16   +30 ppm, 8 ppm    1 ppm/s     0.015
-No gain write    128  −40 ppm, −8 ppm   1 ppm/s     0.015
-================ ==== ================= =========== ==========
+The RMS error is taken over every symbol from the 2,000th symbol after the
+frame start to the end of the burst. In these runs o_lock is first set
+within 68 symbols of the frame start, so the measurement begins 1,932 to
+2,000 symbols after the lock indication. The target is an RMS error of at
+most 0.03 slot, with no slip, at each of 20 seeds per case. The short cases
+are the forced bursts of make test (4,000 symbols at M=16, 3,000 at M=128)
+and a short burst through acquisition at M=16. make test runs seed 1 of the
+three short cases.
+
+The worst seed of each case is given in the following table, with the mean
+RMS error over the 20 seeds. No run slipped.
+
+============= ==== ================= =========== ====== ======= ==== =======
+Case          M    Timing            Drift       Mean   Worst   Seed Misses
+============= ==== ================= =========== ====== ======= ==== =======
+Forced        16   +30 ppm, 8 ppm    1 ppm/s     0.014  0.024   18   0
+Forced        128  −40 ppm, −8 ppm   1 ppm/s     0.013  0.028   20   0
+Acquisition   16   +45 ppm           1 ppm/s     0.014  0.020   15   0
+Acquisition   128  −45 ppm           1 ppm/s     0.017  0.045   17   3
+Stress        16   −20 ppm           10⁴ ppm/s   0.013  0.019   7    0
+Stress        128  +20 ppm, acq.     2·10³ ppm/s 0.021  0.058   6    3
+No gain write 16   +30 ppm, 8 ppm    1 ppm/s     0.014  0.023   14   0
+No gain write 128  −40 ppm, −8 ppm   1 ppm/s     0.016  0.028   8    0
+Short forced  16   +30 ppm, 8 ppm    1 ppm/s     0.019  0.036   15   3
+Short forced  128  −40 ppm, −8 ppm   1 ppm/s     0.013  0.027   19   0
+Short acq.    16   −45 ppm           1 ppm/s     0.015  0.045   4    1
+============= ==== ================= =========== ====== ======= ==== =======
 
 The second figure of a forced case is the error of the programmed rate.
-Every case meets the target without a slip.
-
-The RMS error of one burst varies with the photon draw, because the settled
-loop wanders slowly. The same cases were run with seeds 2 to 5, and the
-results are given in the following table. The short cases are the forced
-bursts of make test (4,000 symbols at M=16, 3,000 at M=128). The short
-burst at M=128 is measured over payload symbols 864 to 2,000, where a
-least-squares estimate of phase and rate from the same symbols still has
-an error of about 0.03 slot, so that case can pass or fail with the draw.
-
-=============== ==== ============= ===================================
-Case            M    RMS (slot)    Note
-=============== ==== ============= ===================================
-Forced          16   0.012–0.019
-Forced          128  0.010–0.021
-Acquisition     128  0.020–0.034   Above 0.03 with seed 4
-Short forced    16   0.009–0.038   Above 0.03 with seed 3
-Short forced    128  0.015–0.036   Above 0.03 with seeds 2, 4 and 5
-Acquisition     16   not measured  New-preamble watch ends the burst
-=============== ==== ============= ===================================
-
-With seeds 2 to 5 the M=16 burst through acquisition was ended in its
-payload by a preamble detection of the new-preamble watch. The acquisition
-reference makes the same detection on the same events, so those runs do
-not measure the loop. make test runs short forced
-bursts at M=16 and M=128 and a short burst through acquisition at M=16.
+Misses counts the seeds above 0.03 slot. The target is not yet met in four
+cases. Every miss is a slowly decaying offset rather than noise, because the
+mean error of each of those runs is at least 0.8 of its RMS error. In the
+forced cases at M=16 the mean error over symbols 1,000 to 2,000, averaged
+over the seeds, is +0.014 to +0.018 slot, against −0.002 to −0.005 slot in
+the cases through acquisition, so the offset is the programmed rate error,
+which the Forced stage takes up too slowly. The offsets of the cases at
+M=128 through acquisition have not been traced to a cause. In the stress case at M=128 the loop also lags the drift, by about 0.02 slot
+as estimated from the drift and the integral gain.
 
 Unit signals
 ------------
