@@ -26,6 +26,16 @@ TOP_SCENARIOS := m16-forced header-mode ppm-slip-plus ppm-slip-minus lanes-full 
 # cycles and 5 to 10 minutes with its model
 TOP_LONG      := acceptance1
 
+# -----------------------------------------------------------------------------
+# Scenarios through acquisition
+# -----------------------------------------------------------------------------
+# The default build folds, presets and syncs on the events, with no forced
+# timing. noacq-los-rearm arms its second burst only after loss of signal.
+TOP_SCENARIOS += acq-ppm-minus50 acq-ppm-0 acq-ppm-plus50 acq-slip-plus acq-slip-minus \
+                 acq-lanes-full acq-truncated-long-gap acq-truncated-short-gap \
+                 acq-truncated-no-gap acq-sync-nb0 acq-long-m16 acq-long-m32 acq-long-m64 \
+                 acq-long-m128 noacq-los-rearm
+
 TESTS += $(addprefix test-top-,$(TOP_SCENARIOS) $(TOP_LONG))
 
 .PHONY: $(addprefix test-top-,$(TOP_SCENARIOS) $(TOP_LONG)) top-sims

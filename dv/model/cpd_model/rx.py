@@ -44,6 +44,7 @@ STOP_HEADER    = "header"
 STOP_NO_MODE   = "no_mode"
 STOP_SRST      = "soft_reset"
 STOP_DATA_END  = "data_end"
+STOP_SYNC_MISS = "sync_miss"
 
 # -----------------------------------------------------------------------------
 # Gain schedule
@@ -98,6 +99,7 @@ class Symbol:
     counts:    np.ndarray
     tsum:      np.ndarray
     end_cycle: int = -1
+    seq:       int = -1
 
     def guard_sum(self):
         return int(self.counts[self.data:].sum())
@@ -129,6 +131,9 @@ class Frame:
     payload_from: int = -1
     mode:         object = None
     loop_trace:   list = field(default_factory=list)
+    sync_symbols: list = field(default_factory=list)
+    frame_cycle:  int = -1
+    payload_cycle: int = -1
 
 
 # -----------------------------------------------------------------------------
@@ -183,8 +188,14 @@ class FrameRunner:
         end = np.searchsorted(self.cycles, last, side="left")
         return begin, end
 
-    def run(self, start, rate, phase, end_cycle, end_reason=STOP_START, ignore=None):
-        """Run a frame that starts in window start and is cut at end_cycle."""
+    def run(self, start, rate, phase, end_cycle, end_reason=STOP_START, ignore=None, sync=None):
+        """Run a frame that starts in window start and is cut at end_cycle.
+
+        With sync given, the start is an acquisition preset. Sync symbols
+        follow the lead-in until sync.window() returns "frame", which makes
+        the next symbol to begin header symbol 0, or "miss", which ends the
+        frame.
+        """
         cfg = self.settings
         frame = Frame(start=start)
         phi = min(phase, PHASE_MAX)
@@ -192,7 +203,10 @@ class FrameRunner:
         integral = 0
         average = AVG_START
         locked_count = 0
-        stage = STAGE_FORCED
+        stage = STAGE_FORCED if sync is None else STAGE_PRESET
+        header_armed = sync is None
+        sync_next = 0
+        seq = -1
         dark_run = 0
         los_end = None
         pending = {}
@@ -204,10 +218,32 @@ class FrameRunner:
         current = self._new_symbol(-1, FIELD_LEAD, LEAD_SLOTS, 16)
         following = None
 
+        # Loop corrections are keyed by the symbol sequence, which runs on
+        # from the Sync symbols into the header.
+        def make_next():
+            nonlocal sync_next
+            if not header_armed:
+                symbol = self._new_symbol(sync_next, FIELD_SYNC, FRAME_SLOTS, 16)
+                sync_next += 1
+                return symbol
+            if current.field in (FIELD_LEAD, FIELD_SYNC):
+                return self._next_symbol(0, frame, payload_length)
+            return self._next_symbol(index + 1, frame, payload_length)
+
         begin, end = self._window_events(start, end_cycle)
         pointer = begin
         cycle = start
         while cycle < end_cycle:
+            # sync search on the tick-0 position of the window
+            if not header_armed:
+                action = sync.window(cycle, current, phi)
+                if action == "frame":
+                    header_armed = True
+                    frame.frame_cycle = cycle
+                elif action == "miss":
+                    frame.stop, frame.stop_cycle = STOP_SYNC_MISS, cycle
+                    return frame
+
             # slot assignment
             while pointer < end and self.cycles[pointer] == cycle:
                 if ignore is None or not ignore(cycle):
@@ -217,7 +253,7 @@ class FrameRunner:
                     target = current
                     if slot >= length:
                         if following is None:
-                            following = self._next_symbol(index + 1, frame, payload_length)
+                            following = make_next()
                         target = following
                         slot -= length
                     if target is not None and slot < target.length:
@@ -227,19 +263,24 @@ class FrameRunner:
 
             # window update, with any loop output due in this symbol
             correction = 0
-            if index in pending:
-                correction, integral_nco = pending.pop(index)
+            if seq in pending:
+                correction, integral_nco = pending.pop(seq)
             phi = phi + rate + (integral_nco >> I_FRACTION) - correction
             completed = None
             if phi >= length * ONE_SLOT:
                 phi -= length * ONE_SLOT
                 completed = current
                 completed.end_cycle = cycle
+                completed.seq = seq
                 if following is None:
-                    following = self._next_symbol(index + 1, frame, payload_length)
+                    following = make_next()
                 current = following
                 following = None
-                index += 1
+                seq += 1
+                if current is not None:
+                    index = current.index
+                    if current.field == FIELD_PAYLOAD and frame.payload_cycle < 0:
+                        frame.payload_cycle = cycle + 1
                 length = current.length if current is not None else FRAME_SLOTS
             cycle += 1
 
@@ -252,7 +293,10 @@ class FrameRunner:
                 continue
 
             # symbol done
-            frame.symbols.append(completed)
+            if completed.field == FIELD_SYNC:
+                frame.sync_symbols.append(completed)
+            else:
+                frame.symbols.append(completed)
             if completed.field in (FIELD_SYNC, FIELD_HEADER, FIELD_PAYLOAD):
                 length_shift = completed.length_shift()
                 if completed.index == frame.payload_from and length_shift > 0:
@@ -262,7 +306,7 @@ class FrameRunner:
                 error = completed.loop_error()
                 proportional = clamp((error << 18) >> kp, -C_LIMIT, C_LIMIT)
                 integral = clamp(integral - ((error << 16) >> ki), -I_LIMIT, I_LIMIT)
-                pending[completed.index + LOOP_DELAY] = (proportional, integral)
+                pending[completed.seq + LOOP_DELAY] = (proportional, integral)
 
                 # lock, and the locked count for the next symbol's shifts
                 average = average + abs(error) - (average >> 4)
@@ -278,7 +322,7 @@ class FrameRunner:
                 else:
                     dark_run = 0
                 if cfg.los_syms and dark_run >= cfg.los_syms and los_end is None:
-                    los_end = completed.index + LOOP_DELAY
+                    los_end = completed.seq + LOOP_DELAY
 
             if completed.field == FIELD_HEADER and completed.index == HEADER_SYMS - 1:
                 mode = self.controller.header_done(frame)
@@ -291,7 +335,7 @@ class FrameRunner:
                 if current is not None and current.field == FIELD_PAYLOAD:
                     raise AssertionError("payload began before the mode was known")
 
-            if los_end is not None and completed.index + 1 >= los_end:
+            if los_end is not None and completed.seq + 1 >= los_end:
                 frame.stop, frame.stop_cycle = STOP_LOS, cycle
                 frame.stop_symbol = completed.index
                 return frame

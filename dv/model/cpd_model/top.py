@@ -79,6 +79,7 @@ class BurstSpec:
     header_flip: list = field(default_factory=list)
     forced_mode: list = None
     epoch:       int = 0
+    arm_lead:    int = 0
 
 
 class Scenario:
@@ -100,6 +101,7 @@ class Scenario:
         self.holds = case.get("holds", [])
         self.loop = rx.LoopSettings(**case.get("loop", {}))
         self.forced_mode = case.get("forced_mode")
+        self.forced_timing = case.get("forced_timing", True)
         self.rate_error_ppm = case.get("rate_error_ppm", 0.0)
         self.bursts = [BurstSpec(**spec) for spec in case["bursts"]]
         self.actions = case.get("actions", [])
@@ -192,6 +194,8 @@ class Scenario:
                     f"+max_cycles={self.case.get('max_cycles', total)}"]
         if self.case.get("latency_limit"):
             plusargs.append(f"+latency_limit={self.case['latency_limit']}")
+        if "init_seed" in self.case:
+            plusargs += ["+verilator+rand+reset+2", f"+verilator+seed+{self.case['init_seed']}"]
         with open(os.path.join(self.out_dir, "plusargs.txt"), "w") as out:
             out.write(" ".join(plusargs) + "\n")
         with open(os.path.join(self.out_dir, "build.txt"), "w") as out:
@@ -202,6 +206,9 @@ class Scenario:
             print(line)
 
     def run_epoch(self, epoch, specs):
+        if not self.forced_timing:
+            from . import acq
+            return acq.run_live_epoch(self, epoch, specs)
         sent = self.make_bursts(specs)
         rng = self.rng("photons", epoch)
         first_tick = self.lead_cycles * photon.TICKS_PER_CYCLE + self.slot_phase * 16
@@ -331,6 +338,8 @@ class Scenario:
         previous = None
         for index, (spec, (start, rate, phase)) in enumerate(zip(specs, starts)):
             when = 60 if previous is None else previous + 400
+            if spec.arm_lead:
+                when = start - spec.arm_lead
             reset = self.soft_reset(epoch)
             if reset is not None and start > reset["cycle"] and previous is not None \
                     and previous < reset["cycle"]:
@@ -393,6 +402,9 @@ class Scenario:
             return cmds
         if op == "hard_reset":
             return ["# hard reset in mid-traffic", f"at {action['cycle']}"]
+        if op == "read":
+            return [f"at {action['cycle']}",
+                    f"rd {action['addr']:03x} {action['value']:08x} {action['mask']:08x} 0"]
         if op == "busy_mark":
             return [f"at {action['cycle']}", f"busy_mark {counter('DEC_BUSY'):03x}"]
         if op == "busy_check":

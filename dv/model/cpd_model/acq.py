@@ -1,0 +1,444 @@
+# =============================================================================
+# acq.py : preamble fold, sync search and the live receive path
+# =============================================================================
+
+from dataclasses import dataclass
+
+import numpy as np
+
+from . import code
+from . import photon
+from . import rx
+from . import top
+
+# -----------------------------------------------------------------------------
+# Fold
+# -----------------------------------------------------------------------------
+HYPOTHESES    = 9
+BINS          = 80
+BIN_SHIFT     = 22
+BIN_MAX       = 1023
+FOLD_WINDOWS  = 320
+EPOCH_WINDOWS = 416
+SYMBOL_NCO    = rx.FRAME_SLOTS * rx.ONE_SLOT
+RATE_DELTAS   = (-6711, -5033, -3355, -1678, 0, 1678, 3355, 5033, 6711)
+HYP_RATES     = tuple(rx.NOMINAL_RATE + delta for delta in RATE_DELTAS)
+SEARCH_ORDER  = np.array(list(range(2, BINS)) + [0, 1])
+BG_SHARE      = 57
+THRESHOLD_MAX = 1023
+WATCH_FACTOR  = 4
+
+# -----------------------------------------------------------------------------
+# Sync
+# -----------------------------------------------------------------------------
+MARKER_USED   = 31
+EVAL_SLOT     = 10
+FRAME_SLOT    = 14
+PULSE_DELAY   = 2
+
+# -----------------------------------------------------------------------------
+# Top-level timing
+# -----------------------------------------------------------------------------
+REG_ACQ_DETECT = 0x040
+REG_ACQ_SYNC   = 0x044
+ENABLE_CYCLE   = 100
+STATE_SEARCH   = 1
+RUN_ON         = 6000
+SETTLE         = 200
+
+# A CTRL write of ENABLE with SOFT_RESET, accepted in cycle X, holds cpd_acq
+# in reset for cycles X+1 to X+16, so the fold starts in window X+18. The
+# soft reset fixes the fold start, which the path from CTRL.ENABLE alone
+# leaves open at the ports.
+FOLD_AFTER_WRITE = 1 + top.SRST_CYCLES + 1
+
+# The watch fold starts in the window after the first cycle in which the
+# field of cpd_track reads Payload. The model takes that cycle to be the
+# first window whose tick-0 position lies in payload symbol 0.
+FIELD_DELAY = 0
+
+
+@dataclass
+class Settings:
+    det_min:     int = 32
+    det_bg_mul:  int = 16
+    sync_floor:  int = 124
+    sync_bg_mul: int = 14
+    sync_window: int = 400
+
+    def detect_word(self):
+        return (self.det_min & 0xFFF) | ((self.det_bg_mul & 0xFF) << 16)
+
+    def sync_word(self):
+        return (self.sync_floor & 0xFF) | ((self.sync_bg_mul & 0xFF) << 8) | \
+            ((self.sync_window & 0x3FF) << 16)
+
+
+@dataclass
+class Search:
+    hyp:        int
+    bin:        int
+    peak:       int
+    eight:      int
+    background: int
+    share:      int
+    signal:     int
+
+
+@dataclass
+class Preset:
+    window:       int
+    rate:         int
+    phase:        int
+    hyp:          int
+    bin:          int
+    signal:       int
+    first_signal: int
+    background:   int
+    threshold:    int
+    fold_start:   int
+    new:          bool = False
+
+
+def watch_detects(search, settings):
+    """Detection rule at the end of a second epoch while the watch runs."""
+    return search.signal >= WATCH_FACTOR * settings.det_min and \
+        16 * search.signal >= settings.det_bg_mul * search.share
+
+
+def search_detects(search, settings):
+    return search.signal >= settings.det_min and \
+        16 * search.signal >= settings.det_bg_mul * search.share
+
+
+def peak_search(bins):
+    """Largest one-slot sum over hypotheses and bins, with its background."""
+    bins = np.minimum(bins, BIN_MAX)
+    shifted = {k: np.roll(bins, -k, axis=1) for k in range(-2, 6)}
+    one_slot = shifted[0] + shifted[1] + shifted[2] + shifted[3]
+    eight = sum(shifted.values())
+    total = bins.sum(axis=1)
+
+    # ties go to the lowest h, then to the first b in search order
+    ordered = one_slot[:, SEARCH_ORDER]
+    flat = int(np.argmax(ordered))
+    hyp, position = divmod(flat, BINS)
+    best = int(SEARCH_ORDER[position])
+
+    peak = int(one_slot[hyp, best])
+    background = int(total[hyp] - eight[hyp, best])
+    share = (BG_SHARE * background) >> 10
+    signal = max(peak - share, 0)
+    return Search(hyp, best, peak, int(eight[hyp, best]), background, share, signal)
+
+
+class Fold:
+    """Epoch fold of the accepted events over the rate hypotheses."""
+
+    def __init__(self, cycles, ticks):
+        self.cycles = np.asarray(cycles, dtype=np.int64)
+        self.ticks = np.asarray(ticks, dtype=np.int64)
+        self.log = []
+
+    def counts(self, fold_start, first, last):
+        begin = np.searchsorted(self.cycles, first, side="left")
+        end = np.searchsorted(self.cycles, last, side="left")
+        windows = self.cycles[begin:end]
+        ticks = self.ticks[begin:end]
+        bins = np.zeros((HYPOTHESES, BINS), dtype=np.int64)
+        for hyp, rate in enumerate(HYP_RATES):
+            phase = ((windows - fold_start) * rate) % SYMBOL_NCO
+            position = phase + ticks * rx.TICK_STEP + rx.TICK_CENTRE
+            position = np.where(position >= SYMBOL_NCO, position - SYMBOL_NCO, position)
+            bins[hyp] = np.bincount(position >> BIN_SHIFT, minlength=BINS)
+        return bins
+
+    def run(self, fold_start, limit, settings, watch_end=None):
+        """Preset of the first fold from fold_start that detects, or None.
+
+        watch_end is the first cycle in which the field reads None after a
+        watch fold starts, or None for a plain search.
+        """
+        epoch = fold_start
+        bins = np.zeros((HYPOTHESES, BINS), dtype=np.int64)
+        first = None
+        while epoch + EPOCH_WINDOWS <= limit:
+            bins = np.minimum(bins + self.counts(fold_start, epoch, epoch + FOLD_WINDOWS),
+                              BIN_MAX)
+            following = epoch + EPOCH_WINDOWS
+            search = peak_search(bins)
+            if first is None:
+                detect = search_detects(search, settings)
+            elif watch_end is not None and watch_end > following - 1:
+                detect = watch_detects(search, settings)
+            else:
+                detect = search_detects(search, settings)
+            self.log.append((fold_start, epoch, first is not None, detect, search))
+
+            if detect and first is not None:
+                rate = HYP_RATES[search.hyp]
+                phase = ((following - fold_start) * rate) % SYMBOL_NCO
+                phase = (phase - (search.bin << BIN_SHIFT)) % SYMBOL_NCO
+                added = max(search.signal - first.signal, 0)
+                threshold = max((added * settings.sync_floor) >> 10,
+                                (search.background * settings.sync_bg_mul) >> 10)
+                return Preset(following, rate, phase, search.hyp, search.bin, search.signal,
+                              first.signal, search.background,
+                              min(threshold, THRESHOLD_MAX), fold_start)
+            if detect:
+                first = search
+            else:
+                first = None
+                bins[:] = 0
+                fold_start = following
+            epoch = following
+        return None
+
+
+# -----------------------------------------------------------------------------
+# Sync search on the tracking NCO
+# -----------------------------------------------------------------------------
+class SyncSearch:
+    """Marker correlation, frame pulse and sync miss, called once a window."""
+
+    def __init__(self, preset, settings):
+        self.threshold = preset.threshold
+        self.symbol_limit = settings.sync_window
+        self.symbols = {}
+        self.evaluated = -1
+        self.found = None
+        self.frame_at = None
+        self.miss_at = None
+        self.matches = []
+
+    def window(self, cycle, current, phi):
+        if current.field == rx.FIELD_SYNC:
+            self.symbols[current.index] = current
+        if self.frame_at is not None:
+            return "frame" if cycle == self.frame_at else None
+        if self.miss_at is not None:
+            return "miss" if cycle == self.miss_at else None
+        if self.found is not None:
+            if current.index > self.found or phi >= FRAME_SLOT * rx.ONE_SLOT:
+                self.frame_at = cycle + PULSE_DELAY
+            return None
+        if current.field != rx.FIELD_SYNC or current.index <= self.evaluated:
+            return None
+        if phi < EVAL_SLOT * rx.ONE_SLOT or current.index >= self.symbol_limit:
+            return None
+
+        # marker symbols 0 to 30 ending at this symbol
+        last = current.index
+        self.evaluated = last
+        match = 0
+        for position in range(MARKER_USED):
+            number = last - (MARKER_USED - 1) + position
+            if number >= 0:
+                match += int(self.symbols[number].counts[code.SYNC_TABLE[position]])
+        self.matches.append(match)
+        if match >= self.threshold:
+            self.found = last
+            if phi >= FRAME_SLOT * rx.ONE_SLOT:
+                self.frame_at = cycle + PULSE_DELAY
+        elif last == self.symbol_limit - 1:
+            self.miss_at = cycle + PULSE_DELAY
+        return None
+
+
+# -----------------------------------------------------------------------------
+# Live receive path
+# -----------------------------------------------------------------------------
+class _Replay:
+    """Controller for a frame run again to cut it, with its mode known."""
+
+    def __init__(self, controller, mode):
+        self.controller = controller
+        self.mode = mode
+
+    def header_done(self, frame):
+        return self.mode
+
+    def symbol_done(self, frame, symbol):
+        return self.controller.symbol_done(frame, symbol)
+
+
+def settings_of(case):
+    return Settings(**case.get("acq", {}))
+
+
+def fold_start_of(case):
+    return case.get("enable_cycle", ENABLE_CYCLE) + FOLD_AFTER_WRITE
+
+
+def trim(stream, first_cycle):
+    """Drop every event before first_cycle, so that none meets the soft reset."""
+    keep = stream.cycles >= first_cycle
+    stream.cycles = stream.cycles[keep]
+    stream.ticks = stream.ticks[keep]
+    stream.lanes = stream.lanes[keep]
+    return stream
+
+
+def marker_offset(stream, cycle):
+    """Position of a cycle start against the nearest marker symbol 31, in slots."""
+    slot = float(photon.slot_phase(stream, [cycle])[0])
+    marker = (code.PREAMBLE_SYMS + 31) * code.FRAME_SLOTS
+    return min((slot - (first + marker) for first in stream.burst_first), key=abs)
+
+
+def run_live_epoch(scenario, epoch, specs):
+    """Events, fold, presets, frames and records of one epoch through acquisition."""
+    settings = settings_of(scenario.case)
+    fold_start = fold_start_of(scenario.case)
+    sent = scenario.make_bursts(specs)
+
+    # photon stream, placed against the fold or after the lead
+    rng = scenario.rng("photons", epoch)
+    if "fold_offset_slots" in scenario.case:
+        first_tick = fold_start * photon.TICKS_PER_CYCLE + \
+            int(round(scenario.case["fold_offset_slots"] * photon.TICKS_PER_SLOT))
+    else:
+        first_tick = scenario.lead_cycles * photon.TICKS_PER_CYCLE + scenario.slot_phase * 16
+    assert first_tick > fold_start * photon.TICKS_PER_CYCLE, "burst starts before the fold"
+    stream = photon.generate([b for _, b, _ in sent], scenario.link, rng, first_tick,
+                             tail_slots=scenario.tail_slots)
+    stream = photon.scatter_lanes(stream, scenario.rng("scatter", epoch))
+    stream = trim(stream, fold_start)
+    bad = None
+    if scenario.bad_window_fraction > 0:
+        bad = scenario.rng("bad", epoch).random(stream.cycles.size) < \
+            scenario.bad_window_fraction
+    events = rx.events_from_stream(stream, bad)
+    if bad is not None:
+        stream.windows = events.windows
+        scenario.log.append(f"epoch {epoch}: {int(bad.sum())} events with a wrong window")
+    scenario.log.append(f"epoch {epoch}: {stream.cycles.size} events, {stream.lost} lost at"
+                        f" the front end, {stream.total_cycles} cycles, fold from {fold_start}")
+    scenario.epoch_holds = []
+
+    # fold, sync and frames
+    accepted = events.accepted()
+    fold = Fold(events.cycles[accepted], events.ticks[accepted])
+    controller = top.Controller(scenario, specs)
+    runner = rx.FrameRunner(events, scenario.loop, controller)
+    # The block keeps searching after the last event, so presets and sync
+    # searches are followed past the end of the stream.
+    limit = stream.total_cycles + RUN_ON
+    last_activity = 0
+    frames = []
+    watching = None
+    syncs = misses = news = 0
+    while True:
+        watch_end = watching.stop_cycle if watching is not None else None
+        preset = fold.run(fold_start, limit, settings, watch_end)
+        if preset is None:
+            break
+        preset.new = watch_end is not None and watch_end >= preset.window
+        scenario.log.append(
+            f"preset window {preset.window} hyp {preset.hyp} bin {preset.bin} rate"
+            f" {preset.rate:08x} phase {preset.phase:08x} S {preset.signal} S1"
+            f" {preset.first_signal} B {preset.background} Y {preset.threshold}"
+            f" new {int(preset.new)} fold {preset.fold_start}")
+
+        # a new preamble ends the running payload at the preset
+        if preset.new:
+            news += 1
+            old = frames[-1]
+            replay = rx.FrameRunner(events, scenario.loop, _Replay(controller, old.mode))
+            cut = replay.run(old.start, old.preset.rate, old.preset.phase, preset.window,
+                             rx.STOP_START, sync=SyncSearch(old.preset, settings))
+            cut.preset = old.preset
+            frames[-1] = cut
+            scenario.log.append(f"burst {len(frames) - 1}: stop start at cycle"
+                                f" {cut.stop_cycle}, {len(cut.symbols)} symbols")
+
+        controller.begin(len(frames))
+        sync = SyncSearch(preset, settings)
+        frame = runner.run(preset.window, preset.rate, preset.phase, limit, rx.STOP_DATA_END,
+                           sync=sync)
+        frame.preset = preset
+        watching = None
+        last_activity = max(last_activity, frame.stop_cycle)
+        if frame.frame_cycle < 0:
+            misses += int(frame.stop == rx.STOP_SYNC_MISS)
+            scenario.log.append(f"no sync after the preset: stop {frame.stop} at cycle"
+                                f" {frame.stop_cycle}, best match {max(sync.matches or [0])}")
+            fold_start = frame.stop_cycle + 1
+            continue
+        syncs += 1
+        frames.append(frame)
+        scenario.log.append(
+            f"burst {len(frames) - 1}: frame pulse at cycle {frame.frame_cycle}, slot"
+            f" {marker_offset(stream, frame.frame_cycle):.2f} of marker symbol 31, match"
+            f" {sync.matches[-1]} after {len(sync.matches)} symbols; stop {frame.stop} at"
+            f" cycle {frame.stop_cycle}, {len(frame.symbols)} symbols")
+        if frame.payload_cycle >= 0:
+            fold_start = frame.payload_cycle + FIELD_DELAY + 1
+            watching = frame
+        else:
+            fold_start = frame.stop_cycle + 1
+
+    if len(frames) != len(sent):
+        raise SystemExit(f"{scenario.name}: the model follows {len(frames)} bursts of"
+                         f" {len(sent)} sent")
+    for number, frame in enumerate(frames):
+        offset = marker_offset(stream, frame.frame_cycle)
+        if abs(offset) > 40:
+            raise SystemExit(f"{scenario.name}: frame {number} is {offset:.1f} slots from"
+                             " its burst's marker")
+
+    wanted = scenario.case.get("new_preambles")
+    if wanted is not None and news != wanted:
+        raise SystemExit(f"{scenario.name}: the model finds {news} new preambles during a"
+                         f" payload, the scenario needs {wanted}")
+
+    expected, truth, stats = scenario.assemble(epoch, specs, sent, stream, frames, controller)
+    stats["events"] = int(stream.cycles.size)
+    stats["win_errors"] = int(bad.sum()) if bad is not None else 0
+    stats["bursts"] = len(controller.burst_nums)
+    stats["syncs"] = syncs
+    stats["misses"] = misses
+    stats["new"] = news
+    last_event = int(stream.cycles[-1]) if stream.cycles.size else 0
+    stats["settle"] = max(0, last_activity - last_event) + SETTLE
+    commands = live_commands(scenario, epoch, settings, stats)
+    return stream, frames, expected, commands, truth
+
+
+def live_commands(scenario, epoch, settings, stats):
+    case = scenario.case
+    cmds = []
+    if epoch > 0:
+        cmds += ["# hard reset", f"rst {case.get('reset_cycles', 8)}"]
+    cmds += [f"rd {top.REG_ID:03x} {top.ID_VALUE:08x} ffffffff 0",
+             f"rd {top.REG_VERSION:03x} {scenario.version():08x} ffffffff 0"]
+    loop = scenario.loop
+    cmds += [f"wr {top.REG_LOOP_GAIN:03x} {loop.kp | (loop.ki << 8):08x} 0",
+             f"wr {top.REG_LOCK_THR:03x} {loop.lock_thr:08x} 0",
+             f"wr {top.REG_LOS:03x} {loop.los_syms | (loop.los_level << 8):08x} 0",
+             f"wr {REG_ACQ_DETECT:03x} {settings.detect_word():08x} 0",
+             f"wr {REG_ACQ_SYNC:03x} {settings.sync_word():08x} 0"]
+    if scenario.ready != 1000:
+        cmds.append(f"ready {scenario.ready}")
+    ctrl = top.CTRL_ENABLE | (scenario.iter_max << 8)
+    if scenario.early_stop:
+        ctrl |= top.CTRL_ES_EN
+    cmds += ["# enable acquisition, with a soft reset that fixes the fold start",
+             f"at {case.get('enable_cycle', ENABLE_CYCLE)}",
+             f"wr {top.REG_CTRL:03x} {ctrl | top.CTRL_SRST:08x} 0",
+             "# drain", f"wait_events {case.get('drain_cycles', 400000)}",
+             f"wait {stats['settle']}",
+             f"wait_done {case.get('drain_cycles', 400000)}", "wait 2000",
+             f"rd {top.REG_STATUS:03x} {STATE_SEARCH:08x} 00000007 0"]
+    checked = {"BURSTS": stats["bursts"], "CW_ACCEPTED": stats["accepted"],
+               "CW_DROPPED": stats["dropped"], "TRUNCATED": stats["truncated"],
+               "HDR_FAILED": stats["hdr_failed"], "SYNCS": stats["syncs"],
+               "SYNC_MISSES": stats["misses"]}
+    if epoch == 0:
+        checked["EVENTS"] = stats["events"]
+        checked["WIN_ERRORS"] = stats["win_errors"]
+    for name, value in checked.items():
+        cmds.append(f"rd {top.counter(name):03x} {value:08x} ffffffff 0")
+    for name in ("CW_DECODED", "CRC_PASSED", "DEC_BUSY"):
+        cmds.append(f"show {name} {top.counter(name):03x}")
+    return cmds
