@@ -43,6 +43,8 @@ REG_ACQ_DETECT = 0x040
 REG_ACQ_SYNC   = 0x044
 ENABLE_CYCLE   = 100
 STATE_SEARCH   = 1
+FRAME_LOW      = 9.25
+FRAME_HIGH     = 19.75
 RUN_ON         = 6000
 SETTLE         = 200
 
@@ -53,8 +55,8 @@ SETTLE         = 200
 FOLD_AFTER_WRITE = 1 + top.SRST_CYCLES + 1
 
 # The watch fold starts in the window after the first cycle in which the
-# field of cpd_track reads Payload. The model takes that cycle to be the
-# first window whose tick-0 position lies in payload symbol 0.
+# field of cpd_track reads Payload. That cycle is taken to be the first
+# window whose tick-0 position lies in payload symbol 0.
 FIELD_DELAY = 0
 
 
@@ -359,6 +361,9 @@ def run_live_epoch(scenario, epoch, specs):
         frame.preset = preset
         watching = None
         last_activity = max(last_activity, frame.stop_cycle)
+        # A miss ends the frame in window v+2 and the fold starts in v+3. A
+        # loss of signal in Sync restarts the fold in the window after the
+        # frame ends in the same way.
         if frame.frame_cycle < 0:
             misses += int(frame.stop == rx.STOP_SYNC_MISS)
             scenario.log.append(f"no sync after the preset: stop {frame.stop} at cycle"
@@ -383,9 +388,9 @@ def run_live_epoch(scenario, epoch, specs):
                          f" {len(sent)} sent")
     for number, frame in enumerate(frames):
         offset = marker_offset(stream, frame.frame_cycle)
-        if abs(offset) > 40:
-            raise SystemExit(f"{scenario.name}: frame {number} is {offset:.1f} slots from"
-                             " its burst's marker")
+        if not FRAME_LOW <= offset <= FRAME_HIGH:
+            raise SystemExit(f"{scenario.name}: frame pulse {number} lies at slot"
+                             f" {offset:.2f} of marker symbol 31, not in 10 to 19")
 
     wanted = scenario.case.get("new_preambles")
     if wanted is not None and news != wanted:
