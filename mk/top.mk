@@ -29,8 +29,11 @@ TOP_LONG      := acceptance1
 # -----------------------------------------------------------------------------
 # Scenarios through acquisition
 # -----------------------------------------------------------------------------
-# The default build folds, presets and syncs on the events, with no forced
-# timing. noacq-los-rearm arms its second burst only after loss of signal.
+# The acq- scenarios run the default build with no forced timing, so the
+# block folds, presets and syncs on the events. The acq-long scenarios carry
+# 12,600, 10,080, 8,400 and 9,600 payload symbols at M = 16, 32, 64 and 128
+# (45,000 to 215,000 cycles). noacq-los-rearm arms its second burst only
+# after loss of signal has ended the first.
 TOP_SCENARIOS += acq-ppm-minus50 acq-ppm-0 acq-ppm-plus50 acq-slip-plus acq-slip-minus \
                  acq-lanes-full acq-truncated-long-gap acq-truncated-short-gap \
                  acq-truncated-no-gap acq-sync-nb0 acq-long-m16 acq-long-m32 acq-long-m64 \
