@@ -123,16 +123,16 @@ class Symbol:
 
 @dataclass
 class Frame:
-    start:        int
-    symbols:      list = field(default_factory=list)
-    stop:         str = ""
-    stop_cycle:   int = -1
-    stop_symbol:  int = -1
-    payload_from: int = -1
-    mode:         object = None
-    loop_trace:   list = field(default_factory=list)
-    sync_symbols: list = field(default_factory=list)
-    frame_cycle:  int = -1
+    start:         int
+    symbols:       list = field(default_factory=list)
+    stop:          str = ""
+    stop_cycle:    int = -1
+    stop_symbol:   int = -1
+    payload_from:  int = -1
+    mode:          object = None
+    loop_trace:    list = field(default_factory=list)
+    sync_symbols:  list = field(default_factory=list)
+    frame_cycle:   int = -1
     payload_cycle: int = -1
 
 
