@@ -55,8 +55,10 @@ module cpd_axil_master
   // Write
   // ---------------------------------------------------------------------------
   // Address and data are offered together and may complete in either order.
+  // With at_once set, both must be accepted in the cycle they are offered.
   task automatic write(input logic [AXIL_ADDR_W-1:0] addr, input logic [AXIL_DATA_W-1:0] data,
-                       input logic [1:0] exp_resp = 2'b00);
+                       input logic [1:0] exp_resp = 2'b00,
+                       input logic [AXIL_DATA_W/8-1:0] strb = '1, input bit at_once = 1'b0);
     bit aw_done = 1'b0;
     bit w_done = 1'b0;
     int wait_cycles = 0;
@@ -64,12 +66,17 @@ module cpd_axil_master
     o_awaddr  = addr;
     o_wvalid  = 1'b1;
     o_wdata   = data;
-    o_wstrb   = '1;
+    o_wstrb   = strb;
     o_bready  = 1'b1;
     while (!(aw_done && w_done)) begin
       @(posedge i_clk);
       if (o_awvalid && i_awready && i_rst_n) aw_done = 1'b1;
       if (o_wvalid && i_wready && i_rst_n) w_done = 1'b1;
+      if (at_once && wait_cycles == 0 && !(aw_done && w_done)) begin
+        $display("AXIL ERROR: write to %03h not accepted in its first cycle (aw %0b w %0b)", addr,
+                 aw_done, w_done);
+        errors++;
+      end
       #0.5;
       if (aw_done) o_awvalid = 1'b0;
       if (w_done) o_wvalid = 1'b0;
@@ -105,7 +112,7 @@ module cpd_axil_master
   // Read
   // ---------------------------------------------------------------------------
   task automatic read(input logic [AXIL_ADDR_W-1:0] addr, output logic [AXIL_DATA_W-1:0] data,
-                      input logic [1:0] exp_resp = 2'b00);
+                      input logic [1:0] exp_resp = 2'b00, input bit at_once = 1'b0);
     int wait_cycles = 0;
     data      = 'x;
     o_arvalid = 1'b1;
@@ -114,6 +121,10 @@ module cpd_axil_master
     forever begin
       @(posedge i_clk);
       if (i_arready && i_rst_n) break;
+      if (at_once && wait_cycles == 0) begin
+        $display("AXIL ERROR: read of %03h not accepted in its first cycle", addr);
+        errors++;
+      end
       if (++wait_cycles > TIMEOUT) begin
         $display("AXIL ERROR: read of %03h not accepted", addr);
         errors++;

@@ -227,6 +227,15 @@ module cpd_tb_top
     end
   endtask
 
+  task automatic check_read(input logic [31:0] addr, input logic [31:0] actual,
+                            input logic [31:0] expected, input logic [31:0] mask);
+    if ((actual & mask) !== (expected & mask)) begin
+      $display("TB ERROR: read %03h gave %08h, expected %08h under mask %08h at cycle %0d", addr,
+               actual, expected, mask, timebase);
+      errors++;
+    end
+  endtask
+
   task automatic run_commands(input string path);
     int fd;
     int fields;
@@ -238,6 +247,9 @@ module cpd_tb_top
     logic [31:0] mask;
     logic [31:0] expected;
     logic [31:0] actual;
+    logic [31:0] read_addr;
+    longint low;
+    longint high;
     int resp;
     string name;
     longint span;
@@ -274,9 +286,31 @@ module cpd_tb_top
       end else if (op == "rd") begin
         fields = $fscanf(fd, "%h %h %h %d\n", addr, expected, mask, resp);
         u_axil.read(addr[AXIL_ADDR_W-1:0], actual, resp[1:0]);
-        if ((actual & mask) !== (expected & mask)) begin
-          $display("TB ERROR: read %03h gave %08h, expected %08h under mask %08h", addr, actual,
-                   expected, mask);
+        check_read(addr, actual, expected, mask);
+      end else if (op == "wrs") begin
+        fields = $fscanf(fd, "%h %h %h %d\n", addr, data, mask, resp);
+        u_axil.write(addr[AXIL_ADDR_W-1:0], data, resp[1:0], mask[AXIL_DATA_W/8-1:0]);
+      end else if (op == "wr1") begin
+        fields = $fscanf(fd, "%h %h %d\n", addr, data, resp);
+        u_axil.write(addr[AXIL_ADDR_W-1:0], data, resp[1:0], '1, 1'b1);
+      end else if (op == "rd1") begin
+        fields = $fscanf(fd, "%h %h %h %d\n", addr, expected, mask, resp);
+        u_axil.read(addr[AXIL_ADDR_W-1:0], actual, resp[1:0], 1'b1);
+        check_read(addr, actual, expected, mask);
+      end else if (op == "rw1") begin
+        // write and read offered in one cycle, each accepted at once
+        fields = $fscanf(fd, "%h %h %h %h %h\n", addr, data, read_addr, expected, mask);
+        fork
+          u_axil.write(addr[AXIL_ADDR_W-1:0], data, 2'b00, '1, 1'b1);
+          u_axil.read(read_addr[AXIL_ADDR_W-1:0], actual, 2'b00, 1'b1);
+        join
+        check_read(read_addr, actual, expected, mask);
+      end else if (op == "rdr") begin
+        fields = $fscanf(fd, "%h %d %d\n", addr, low, high);
+        u_axil.read(addr[AXIL_ADDR_W-1:0], actual);
+        $display("REGISTER %03h = %0d, range %0d to %0d", addr, actual, low, high);
+        if (longint'(actual) < low || longint'(actual) > high) begin
+          $display("TB ERROR: read %03h gave %0d, outside %0d to %0d", addr, actual, low, high);
           errors++;
         end
       end else if (op == "show") begin

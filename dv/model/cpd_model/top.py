@@ -16,6 +16,7 @@ from . import code
 from . import decoder
 from . import photon
 from . import records
+from . import regs
 from . import rx
 
 # -----------------------------------------------------------------------------
@@ -192,6 +193,8 @@ class Scenario:
                     f"+max_cycles={self.case.get('max_cycles', total)}"]
         if self.case.get("latency_limit"):
             plusargs.append(f"+latency_limit={self.case['latency_limit']}")
+        if "init_seed" in self.case:
+            plusargs += ["+verilator+rand+reset+2", f"+verilator+seed+{self.case['init_seed']}"]
         with open(os.path.join(self.out_dir, "plusargs.txt"), "w") as out:
             out.write(" ".join(plusargs) + "\n")
         with open(os.path.join(self.out_dir, "build.txt"), "w") as out:
@@ -208,6 +211,11 @@ class Scenario:
         stream = photon.generate([b for _, b, _ in sent], self.link, rng, first_tick,
                                  tail_slots=self.tail_slots)
         stream = photon.scatter_lanes(stream, self.rng("scatter", epoch))
+        quiet = self.case.get("quiet_cycles", 0) if epoch == 0 else 0
+        if quiet:
+            keep = stream.cycles >= quiet
+            stream.cycles, stream.ticks, stream.lanes = \
+                stream.cycles[keep], stream.ticks[keep], stream.lanes[keep]
         starts = [self.forced_words(stream, first) for first in stream.burst_first]
         for item in self.dense:
             if item.get("epoch", 0) == epoch and "from_cw" in item:
@@ -259,6 +267,8 @@ class Scenario:
         stats["events"] = int(stream.cycles.size)
         stats["win_errors"] = int(bad.sum()) if bad is not None else 0
         stats["bursts"] = len(controller.burst_nums)
+        stats.update(records=expected, headers=controller.headers, specs=specs,
+                     event_cycles=stream.cycles, bad_windows=bad)
         commands = self.epoch_commands(epoch, specs, starts, stats)
         return stream, frames, expected, commands, truth
 
@@ -313,6 +323,12 @@ class Scenario:
         cmds = []
         if epoch > 0:
             cmds += ["# hard reset", f"rst {self.case.get('reset_cycles', 8)}"]
+        first_arm = 60
+        if self.case.get("register_test") and epoch == 0:
+            test, first_arm = regs.register_commands(self)
+            cmds += test
+        elif self.case.get("first_cycle_access"):
+            cmds += regs.first_cycle_commands()
         cmds += [f"rd {REG_ID:03x} {ID_VALUE:08x} ffffffff 0",
                  f"rd {REG_VERSION:03x} {self.version():08x} ffffffff 0"]
         loop = self.loop
@@ -330,7 +346,7 @@ class Scenario:
         cmds.append(f"wr {REG_CTRL:03x} {self.ctrl_value(fm_first is not None):08x} 0")
         previous = None
         for index, (spec, (start, rate, phase)) in enumerate(zip(specs, starts)):
-            when = 60 if previous is None else previous + 400
+            when = first_arm if previous is None else previous + 400
             reset = self.soft_reset(epoch)
             if reset is not None and start > reset["cycle"] and previous is not None \
                     and previous < reset["cycle"]:
@@ -368,8 +384,13 @@ class Scenario:
                 checked["CW_DISCARDED"] = self.discarded[epoch]
             for name, value in checked.items():
                 cmds.append(f"rd {counter(name):03x} {value:08x} ffffffff 0")
+            if self.case.get("counters") or self.case.get("register_test"):
+                extra, values = regs.counter_commands(self, epoch, stats, checked)
+                cmds += extra
             for name in ("CW_DECODED", "CRC_PASSED", "DEC_BUSY", "CW_DISCARDED", "EVENTS"):
                 cmds.append(f"show {name} {counter(name):03x}")
+            if self.case.get("register_test"):
+                cmds += regs.clear_commands(values)
         return cmds
 
     def action_commands(self, action, spec):
@@ -387,10 +408,12 @@ class Scenario:
             cmds += [f"at {action['cycle'] - 1}",
                      f"wr {REG_CTRL:03x} {self.ctrl_value(False) | CTRL_SRST:08x} 0",
                      "wait 15",
-                     f"rd {REG_STATUS:03x} 00000000 00000020 0",
+                     f"{action.get('read', 'rd')} {REG_STATUS:03x} 00000000 00000020 0",
                      f"rd {REG_CTRL:03x} 00000000 00000002 0",
                      "wait 200", "hold 0"]
             return cmds
+        if op == "hold_after_beats":
+            return [f"at {action['cycle']}", f"wait_beats {action['beats']} 200000", "hold 1"]
         if op == "hard_reset":
             return ["# hard reset in mid-traffic", f"at {action['cycle']}"]
         if op == "busy_mark":
@@ -517,6 +540,8 @@ class Scenario:
                 cw.result = {key: value[row] for key, value in result.items()}
 
         # records in queue order
+        order, flagged, lost = regs.event_overflow(self.case.get("overflow_window"), order,
+                                                   events)
         expected = []
         dropped_bursts = set()
         for key in order:
@@ -541,6 +566,8 @@ class Scenario:
                 expected.append((0, controller.event_records[key]))
             else:
                 expected.append((0, controller.event_records[key]))
+            if key in flagged:
+                expected[-1][1].overflow = True
 
         out = [record for _, record in expected]
         for record in out:
@@ -565,7 +592,8 @@ class Scenario:
             "dropped": sum(frames[b].mode[2] - n for (kind, b, n) in
                            [k for k in order if k[0] == "drop"]),
             "truncated": sum(1 for r in out if r.rec_type == records.REC_TRUNCATED),
-            "hdr_failed": sum(1 for r in out if r.rec_type == records.REC_HDR_ERROR),
+            "hdr_failed": sum(1 for _, key in events if key[0] == "hdr"),
+            "overflow": lost,
         }
         return out, truth, stats
 
