@@ -23,7 +23,7 @@ TOP_SCENARIOS := m16-forced header-mode ppm-slip-plus ppm-slip-minus lanes-full 
                  soft-reset reset-first-cycle maxm64-modes noacq-forced
 
 # Registers, counters, resets, weak links, header errors and MAX_M = 64
-TOP_SCENARIOS += regs-default regs-max-m-64 regs-no-acq counters-m16 \
+TOP_SCENARIOS += regs-default regs-max-m-64 regs-no-acq counters-m16 counters-drop \
                  srst-first-beat hard-reset-first-cycle weak-signal no-background \
                  header-errors record-overflow maxm64-rates-low maxm64-rates-high \
                  maxm64-change-64-16 maxm64-change-16-64
