@@ -11,8 +11,11 @@ PNR_CORES ?= 2
 # Units under 40,000 cells are laid out whole. Larger units are laid out as
 # one replicated element with its control, from a wrapper in syn/.
 PNR_WHOLE    := cpd_chest cpd_seq cpd_ctl cpd_ingest cpd_track cpd_acq
-PNR_ELEMENTS := cpd_pnr_inner cpd_pnr_outer cpd_pnr_llr_bank cpd_pnr_cw_bank cpd_pnr_dbuf
-PNR_LAYOUTS  := $(PNR_WHOLE) $(PNR_ELEMENTS)
+PNR_ELEMENTS := cpd_pnr_inner cpd_pnr_outer cpd_pnr_llr_bank cpd_pnr_cw_bank
+
+# One inner engine is past 40,000 cells, so its blocks are also laid out alone
+PNR_BLOCKS   := cpd_inner_branch cpd_inner_recur cpd_inner_ext
+PNR_LAYOUTS  := $(PNR_WHOLE) $(PNR_ELEMENTS) $(PNR_BLOCKS)
 
 # Units nobody else changes go first
 PNR_FIRST    := cpd_chest cpd_seq cpd_ctl cpd_pnr_inner cpd_pnr_outer cpd_pnr_llr_bank \
@@ -22,7 +25,9 @@ PNR_FLIST_cpd_pnr_inner    := rtl/inner/inner.f syn/cpd_pnr_inner.sv
 PNR_FLIST_cpd_pnr_outer    := rtl/outer/outer.f syn/cpd_pnr_outer.sv
 PNR_FLIST_cpd_pnr_llr_bank := syn/cpd_pnr_llr_bank.sv
 PNR_FLIST_cpd_pnr_cw_bank  := syn/cpd_pnr_cw_bank.sv
-PNR_FLIST_cpd_pnr_dbuf     := rtl/dec/dec.f syn/cpd_pnr_dbuf.sv
+PNR_FLIST_cpd_inner_branch := rtl/inner/inner.f
+PNR_FLIST_cpd_inner_recur  := rtl/inner/inner.f
+PNR_FLIST_cpd_inner_ext    := rtl/inner/inner.f
 
 pnr_files = $(abspath $(SYN_CORE) $(foreach item,$(or $(PNR_FLIST_$(1)),$(SYN_FLIST_$(1))),\
             $(if $(filter %.f,$(item)),$(call syn_expand,$(item)),$(item))))
@@ -34,7 +39,7 @@ PNR_FLOW  = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
             SYN_DESIGN=$(LAYOUT) SYN_ROOT=$(CURDIR) SYN_FILES="$(call pnr_files,$(LAYOUT))" \
             SYNTH_HIERARCHICAL=0 NUM_CORES=$(PNR_CORES)
 
-.PHONY: pnr pnr-first pnr-report $(addprefix pnr-,$(PNR_LAYOUTS))
+.PHONY: pnr pnr-figures pnr-first pnr-report $(addprefix pnr-,$(PNR_LAYOUTS))
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
@@ -42,6 +47,10 @@ pnr:
 	@mkdir -p $(PNR_WORK)
 	-{ git rev-parse --short HEAD && git status --short rtl syn; } > $(PNR_WORK)/commit.txt 2>&1
 	TMPDIR=/tmp $(PNR_FLOW) finish
+	$(MAKE) --no-print-directory pnr-figures LAYOUT=$(LAYOUT)
+
+# Per-corner figures of a finished layout, then its summary line
+pnr-figures:
 	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_figures.tcl RUN_LOG_NAME_STEM=6_pnr_figures
 	$(PYTHON) syn/pnr_report.py $(PNR_WORK)
 
