@@ -77,16 +77,22 @@ ASAP7_CELLS     = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.
 NETLIST_MODELS := $(filter %.sv,$(shell sed -e 's://.*$$::' dv/models/cpd_fakeram.f))
 XCHECK          = $(PYTHON) dv/netlist/xcheck.py --cells $(ASAP7_CELLS) --models $(NETLIST_MODELS)
 
-# Routed netlists of the layouts; the macro models are compiled with
-# SYNTHESIS set, because Icarus reads no concurrent assertion.
-pnr_netlist = $(PNR_BUILD)/$(1)/results/asap7/$(1)/base/6_final.v
+# Routed netlists of the layouts (NETLIST_STAGE=1_2_yosys takes the
+# synthesized one). The macro models are compiled with SYNTHESIS set, because
+# Icarus reads no concurrent assertion.
+NETLIST_STAGE ?= 6_final
+pnr_netlist    = $(PNR_BUILD)/$(1)/results/asap7/$(1)/base/$(NETLIST_STAGE).v
 
-.PHONY: netlist-xcheck netlist-xcheck-layouts netlist-xcheck-top netlist-test-top
+.PHONY: netlist-xcheck netlist-xcheck-layouts netlist-xcheck-top netlist-test-top \
+        $(addprefix netlist-xcheck-,$(PNR_LAYOUTS))
 
 netlist-xcheck:
-	@test -f $(call pnr_netlist,$(LAYOUT)) || { echo "xcheck: no routed netlist of $(LAYOUT)"; exit 1; }
+	@test -f $(call pnr_netlist,$(LAYOUT)) || { echo "xcheck: no $(NETLIST_STAGE) netlist of $(LAYOUT)"; exit 1; }
 	$(XCHECK) --netlist $(call pnr_netlist,$(LAYOUT)) --top $(LAYOUT) \
-	  --out $(NETLIST_BUILD)/xcheck_$(LAYOUT)
+	  --out $(NETLIST_BUILD)/xcheck_$(LAYOUT)_$(NETLIST_STAGE)
+
+$(addprefix netlist-xcheck-,$(PNR_LAYOUTS)): netlist-xcheck-%:
+	$(MAKE) --no-print-directory netlist-xcheck LAYOUT=$*
 
 netlist-xcheck-layouts:
 	@fail=0; for layout in $(or $(PNR_REPORT_LAYOUTS),$(PNR_LAYOUTS)); do \
