@@ -134,12 +134,12 @@ module cpd_track_loop
 
   // Timing sum of a neighbour, as seen from the slot early_term or late_term it
   function automatic logic signed [ERR_W-1:0] early_side(input logic [COUNT_W-1:0] count,
-                                                          input logic [TSUM_W-1:0] tsum);
+                                                         input logic [TSUM_W-1:0] tsum);
     return ERR_W'(signed'(tsum)) - signed'(ERR_W'({count, 6'd0}));
   endfunction
 
   function automatic logic signed [ERR_W-1:0] late_side(input logic [COUNT_W-1:0] count,
-                                                         input logic [TSUM_W-1:0] tsum);
+                                                        input logic [TSUM_W-1:0] tsum);
     return ERR_W'(signed'(tsum)) + signed'(ERR_W'({count, 6'd0}));
   endfunction
 
@@ -152,11 +152,11 @@ module cpd_track_loop
       logic signed [ERR_W-1:0] early_term;
       logic signed [ERR_W-1:0] late_term;
       if (k == 0) begin
-        early_ok = prev_open_r;
-        early_term    = early_side(prev_count_r, prev_tsum_r);
+        early_ok   = prev_open_r;
+        early_term = early_side(prev_count_r, prev_tsum_r);
       end else begin
-        early_ok = batch_valid_r[k-1] && !batch_last_r[k-1];
-        early_term    = early_side(batch_count_r[k-1], batch_tsum_r[k-1]);
+        early_ok   = batch_valid_r[k-1] && !batch_last_r[k-1];
+        early_term = early_side(batch_count_r[k-1], batch_tsum_r[k-1]);
       end
       late_ok = !batch_last_r[k];
       if ((k < WIN_SLOTS - 1) && batch_valid_r[(k+1)%WIN_SLOTS]) begin
