@@ -108,7 +108,7 @@ synthesis within the session, so paths between units are not timed.
 | cpd_cwbuf | 71,597 | 3,365 | 384 fakeram7_128x64 | +860 |
 | cpd_outer | 524,117 | 75,396 | | +1,330 |
 | cpd_dbuf | 11,391 | 1,562 | 6 fakeregfile_64x64 | +1,442 |
-| cpd_seq | 1,391 | 311 | | +1,599 |
+| cpd_seq | 1,745 | 377 | | +1,583 |
 | cpd_llrmem | 585,182 | 101,952 | | +1,761 |
 | cpd_ctl | 14,026 | 2,066 | | +1,568 |
 
