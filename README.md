@@ -81,8 +81,8 @@ Accuracy figures are 10·log10(ns) at nb = 0.05 per slot.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Decoder occupancy, M=16 rate 2/3, 8 iterations | at most 90% | 84.7% | `make test-top-acceptance1` |
-| Last slot to last output bit, M=16 rate 2/3 | at most 10,500 cycles | 9,350 worst, 9,309 mean | `make test-top-acceptance1` |
+| Decoder occupancy, M=16 rate 2/3, 8 iterations | at most 90% | 83.0% | `make test-top-acceptance1` |
+| Last slot to last output bit, M=16 rate 2/3 | at most 10,500 cycles | 9,374 worst, 9,337 mean | `make test-top-acceptance1` |
 | Input stalls, lost or duplicated codewords (40 codewords, backpressure) | none | none | `make test-top-acceptance1` |
 | Inner phase at M = 16, 32, 64, 128 | | 343, 536, 920, 1,560 cycles | `make test-inner` |
 | Outer phase at rate 1/3, 1/2, 2/3 | | 397, 589, 749 cycles | `make test-outer` |
