@@ -206,8 +206,10 @@ module cpd_ctl_out
 
   assign o_axis_tvalid = i_rst_n && (fifo_level_r != '0);
   assign o_axis_tdata  = head.data;
-  assign o_axis_tlast  = head.last;
-  assign o_axis_tuser  = head.user;
+
+  // The beat storage has no reset, so the sideband is held low without a beat
+  assign o_axis_tlast  = o_axis_tvalid && head.last;
+  assign o_axis_tuser  = o_axis_tvalid && head.user;
 
   // ---------------------------------------------------------------------------
   // Buffer release
@@ -223,8 +225,10 @@ module cpd_ctl_out
       release_r     <= 1'b0;
       release_idx_r <= 1'b0;
     end else begin
-      release_r     <= fifo_pop && head.release_buf;
-      release_idx_r <= head.buf_idx;
+      release_r <= fifo_pop && head.release_buf;
+      if (fifo_pop) begin
+        release_idx_r <= head.buf_idx;
+      end
       for (int b = 0; b < DBUFS; b++) begin
         if (start_cw && (i_res.dbuf == 1'(b))) begin
           hold_r[b] <= 1'b1;
