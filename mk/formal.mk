@@ -10,8 +10,7 @@ FORMAL_TIMEOUT ?= 1800
 FORMAL_PROOFS  := cwbuf-own:dv/formal/cpd_cwbuf_own.sby \
                   ctl-order:dv/formal/cpd_ctl_order.sby \
                   ctl-axil:dv/formal/cpd_ctl_axil.sby \
-                  take:dv/formal/cpd_take.sby \
-                  inner-alpha:dv/formal/cpd_inner_alpha.sby
+                  take:dv/formal/cpd_take.sby
 
 # Proof targets of other fragments, each with the script that gives its
 # engine and depth. formal-dbuf joins when a fragment defines it, and
@@ -63,6 +62,7 @@ formal:
 # -----------------------------------------------------------------------------
 # One proof by the name of its script, dv/formal/cpd_<name>.sby
 # -----------------------------------------------------------------------------
+# Also runs equivalence proofs of surviving mutants, such as inner_alpha
 formal-proof-%:
 	@mkdir -p $(FORMAL_BUILD)
 	@test -f dv/formal/cpd_$*.sby || { echo "formal: no script dv/formal/cpd_$*.sby"; exit 1; }

@@ -19,20 +19,28 @@ Proofs
 ------
 
 The proofs run by ``make formal`` are listed in the following table. An
-induction proof (mode prove, engine smtbmc) is unbounded, and its depth is
-the induction length k. A bounded proof (mode bmc) holds only up to its
-depth. The run times were measured on one core of an 8-core machine shared
-with other jobs.
+induction proof (mode prove, engine smtbmc with yices) is unbounded, and
+its depth is the induction length k. A PDR proof (abc pdr) is unbounded and
+has no depth. A bounded proof (mode bmc) holds only up to its depth. The
+run times were measured on one core of an 8-core machine shared with other
+jobs.
 
-=========== ======================== ========== ======= =========== =========
+=========== ======================== ========== ======= =========== ================
 Proof       Harness                  Engine     Mode    Depth       Run time
-=========== ======================== ========== ======= =========== =========
-cwbuf-own   cpd_cwbuf_formal         yices      prove   k = 6       CWBUF_T
-ctl-order   cpd_ctl_order_formal     CTL_E      prove   CTL_K       CTL_T
-ctl-axil    cpd_ctl_axil_formal      yices      prove   k = 4       AXIL_T
-take        cpd_take_formal          yices      prove   k = 2       TAKE_T
-formal-pi   cpd_outer_pi_formal      yices      bmc     40          PI_T
-=========== ======================== ========== ======= =========== =========
+=========== ======================== ========== ======= =========== ================
+cwbuf-own   cpd_cwbuf_formal         yices      prove   k = 6       21 s
+ctl-order   cpd_ctl_order_formal     abc pdr    prove   none        undecided, 30 min
+ctl-axil    cpd_ctl_axil_formal      yices      prove   k = 4       2 s
+take        cpd_take_formal          yices      prove   k = 2       2 s
+formal-pi   cpd_outer_pi_formal      yices      bmc     40          28 s (both sizes)
+=========== ======================== ========== ======= =========== ================
+
+ctl-order has not been decided. Its base case passes at depth 3. The
+induction step (yices at k = 2, 3 and 8, bitwuzla at k = 2) was stopped
+after 2 to 10 minutes without a result, and abc pdr after 30 minutes, so
+``make formal`` fails until the proof closes. The
+inner-alpha proof of the alpha buffer schedule below runs on its own
+(``make formal-proof-inner_alpha``) and is not part of ``make formal``.
 
 Count buffer ownership
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -134,3 +142,18 @@ forward one, and that every address is below N. The proof is bounded at
 depth 40, which is past the end of both passes at either size. The harness
 state no longer changes after that, so the bound covers every reachable
 state.
+
+Alpha buffer schedule
+^^^^^^^^^^^^^^^^^^^^^
+
+inner-alpha holds cpd_inner with data-free RAM stand-ins, since the
+property depends on the window schedule only. It tracks which alpha buffer
+entries have been written by the last chunk of a forward step and not yet
+read by the backward pass. It proves that a write enable held high (the
+fault of mutant 7 in the mutant table) would write only entries that no
+later read needs, and that every read finds an entry written since the last
+read, soft reset or i_rst_n. The forward recursion does not read the alpha
+buffer, so both versions write the same data and return the same data on
+every read, and the mutant would be equivalent at the ports of cpd_inner.
+The proof has not closed: abc pdr was stopped after 30 minutes without a
+result.

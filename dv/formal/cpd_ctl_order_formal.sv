@@ -33,6 +33,15 @@ module cpd_ctl_order_formal
   logic                    res_ready;
   logic        [DBUFS-1:0] hold;
 
+  // Only the record type of an event and the tags matter to the order, so
+  // every other field and the decision data are held at zero
+  event_rec_t              event_rec;
+
+  always_comb begin
+    event_rec          = '0;
+    event_rec.rec_type = i_event.rec_type;
+  end
+
   always_comb begin
     res            = '0;
     res.dbuf       = i_res_dbuf;
@@ -60,7 +69,7 @@ module cpd_ctl_order_formal
       .i_cw_burst_num('0),
       .i_cw_num      (accept_tag_r),
       .i_event_valid (i_event_valid),
-      .i_event       (i_event),
+      .i_event       (event_rec),
       .o_head_valid  (head_valid),
       .o_head        (head),
       .i_pop         (pop),
@@ -82,7 +91,7 @@ module cpd_ctl_order_formal
       .o_rd_en         (),
       .o_rd_buf        (),
       .o_rd_addr       (),
-      .i_rd_data       (i_rd_data),
+      .i_rd_data       ('0),
       .o_release       (),
       .o_release_idx   (),
       .o_hold          (hold),
