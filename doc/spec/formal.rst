@@ -37,8 +37,9 @@ formal-pi   cpd_outer_pi_formal      yices      bmc     40          28 s (both s
 
 ctl-order has not been decided. Its base case passes at depth 3. The
 induction step (yices at k = 2, 3 and 8, bitwuzla at k = 2) was stopped
-after 2 to 10 minutes without a result, and abc pdr after 30 minutes, so
-``make formal`` fails until the proof closes. The
+after 2 to 10 minutes without a result, and abc pdr after 30 minutes or
+more on each of three versions of the harness, so ``make formal`` fails
+until the proof closes. The
 inner-alpha proof of the alpha buffer schedule below runs on its own
 (``make formal-proof-inner_alpha``) and is not part of ``make formal``.
 
@@ -155,5 +156,5 @@ later read needs, and that every read finds an entry written since the last
 read, soft reset or i_rst_n. The forward recursion does not read the alpha
 buffer, so both versions write the same data and return the same data on
 every read, and the mutant would be equivalent at the ports of cpd_inner.
-The proof has not closed: abc pdr was stopped after 30 minutes without a
-result.
+The proof has not closed: abc pdr was stopped after 30 minutes at frame 26
+without a result.

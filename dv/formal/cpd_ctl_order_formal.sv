@@ -6,17 +6,16 @@ module cpd_ctl_order_formal
   import cpd_pkg::*;
   import cpd_ctl_pkg::*;
 (
-    input logic                         i_clk,
-    input logic                         i_rst_n,
-    input logic                         i_srst,
-    input logic                         i_cw_accept,
-    input logic                         i_event_valid,
-    input event_rec_t                   i_event,
-    input logic                         i_res_valid,
-    input logic                         i_res_dbuf,
-    input rate_e                        i_res_rate,
-    input logic       [AXIS_DATA_W-1:0] i_rd_data,
-    input logic                         i_axis_tready
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic       i_srst,
+    input logic       i_cw_accept,
+    input logic       i_event_valid,
+    input event_rec_t i_event,
+    input logic       i_res_valid,
+    input logic       i_res_dbuf,
+    input rate_e      i_res_rate,
+    input logic       i_axis_tready
 );
 
   localparam int TAG_W = CW_COUNT_W;
