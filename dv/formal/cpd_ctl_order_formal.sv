@@ -6,17 +6,16 @@ module cpd_ctl_order_formal
   import cpd_pkg::*;
   import cpd_ctl_pkg::*;
 (
-    input logic                         i_clk,
-    input logic                         i_rst_n,
-    input logic                         i_srst,
-    input logic                         i_cw_accept,
-    input logic                         i_event_valid,
-    input event_rec_t                   i_event,
-    input logic                         i_res_valid,
-    input logic                         i_res_dbuf,
-    input rate_e                        i_res_rate,
-    input logic       [AXIS_DATA_W-1:0] i_rd_data,
-    input logic                         i_axis_tready
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic       i_srst,
+    input logic       i_cw_accept,
+    input logic       i_event_valid,
+    input event_rec_t i_event,
+    input logic       i_res_valid,
+    input logic       i_res_dbuf,
+    input rate_e      i_res_rate,
+    input logic       i_axis_tready
 );
 
   localparam int TAG_W = CW_COUNT_W;
@@ -32,6 +31,15 @@ module cpd_ctl_order_formal
   dec_result_t             res;
   logic                    res_ready;
   logic        [DBUFS-1:0] hold;
+
+  // Only the record type of an event and the tags matter to the order, so
+  // every other field and the decision data are held at zero
+  event_rec_t              event_rec;
+
+  always_comb begin
+    event_rec          = '0;
+    event_rec.rec_type = i_event.rec_type;
+  end
 
   always_comb begin
     res            = '0;
@@ -60,7 +68,7 @@ module cpd_ctl_order_formal
       .i_cw_burst_num('0),
       .i_cw_num      (accept_tag_r),
       .i_event_valid (i_event_valid),
-      .i_event       (i_event),
+      .i_event       (event_rec),
       .o_head_valid  (head_valid),
       .o_head        (head),
       .i_pop         (pop),
@@ -82,7 +90,7 @@ module cpd_ctl_order_formal
       .o_rd_en         (),
       .o_rd_buf        (),
       .o_rd_addr       (),
-      .i_rd_data       (i_rd_data),
+      .i_rd_data       ('0),
       .o_release       (),
       .o_release_idx   (),
       .o_hold          (hold),
