@@ -113,8 +113,8 @@ The fold detects a preamble when both conditions hold:
 
 The first condition keeps sparse background from passing. The second
 scales the threshold with the measured level. A fold that may hold payload
-needs a larger signal at the end of its second epoch, as given under
-New-preamble watch.
+must also meet the watch condition at the end of its second epoch, as given
+under New-preamble watch.
 
 Preset
 ------
@@ -219,48 +219,65 @@ Scrambling of the user data keeps regular data, all-zero data included,
 from producing the long runs of one PPM symbol that would look like a
 preamble.
 
-Watch minimum
-^^^^^^^^^^^^^
+Watch condition
+^^^^^^^^^^^^^^^
 
-While the watch runs, a detection at the end of the second epoch needs
+While the watch runs, a detection at the end of either epoch needs two
+conditions besides those of the search:
 
-   S ≥ 4·i_det_min
+   16·S ≥ T_h*
 
-in place of S ≥ i_det_min. The watch runs from its fold start until the
-field of cpd_track reads None, which is the span in which a preset would be
-reported on o_new_preamble. The first epoch and the condition on E are the
-same as in the search, so the preset timing of the Timing budget section
-holds for a new burst as well.
+   k·S ≥ G, with k = 4 in the first epoch and k = 2 in the second
 
-Random payload does not fold flat. At M = 16 the payload symbol is as long
-as the fold period, and the data slots of one epoch fill unevenly enough
-to give S up to 40, with S up to 2.4 times E, at ns = 2 and nb = 0.05. The
-search condition passes about 3 epochs in 100 of such a payload and the
-following epoch, which adds to the same bins, often passes too. Most
-bursts of 8,000 symbols are then ended early. The spread of a payload fold
-grows with the square root of its events, and the signal of a preamble
-grows with its length, so the larger minimum is applied over the two
-epochs together.
+T_h* is the total of the 80 bins of the peak hypothesis h*. G is the burst
+signal, which is S − S1 (0 when negative) of the preset that started the
+current burst, the same value that set its sync threshold. G is held from
+that preset to the next. The watch runs from its fold start until the field
+of cpd_track reads None, which is the span in which a preset would be
+reported on o_new_preamble. An epoch that ends after the field has read
+None is judged as in the search.
 
-The following table gives the largest S over two epochs of random payload
-against the smallest S over two epochs of a preamble, both from the
-reference. The payload runs are 8,000 symbols or more long (20 seeds at
-M = 16, 8 at the other orders), and the preamble runs are 100 seeds at
-rate offsets across ±50 ppm.
+Random payload does not fold flat. The data slots of one fold fill
+unevenly, and more so when few symbols are folded (256 at M = 16, 32 at
+M = 128), so the search condition passes a few epochs in 100 of a payload.
+Both watch conditions are ratios, which makes the decision independent of
+the signal level. A preamble puts nearly all of its signal in one slot,
+while a payload spreads it over the data slots. The first condition holds S
+against every event of the fold and rejects payload on dim links, where the
+background sets S. On bright links one slot of a payload fold can hold more
+than 1/16 of the events at M = 64 and 128. The second condition rejects it
+there, because S of a payload stays a small fraction of the signal that the
+preamble of the same burst gave in one epoch.
 
-================= ====== ====== ====== ======= ========
-Link              M = 16 M = 32 M = 64 M = 128 Preamble
-================= ====== ====== ====== ======= ========
-ns = 2, nb = 0.05 59     42     34     25      441
-ns = 1, nb = 0.2  46     43     40     35      214
-ns = 4, nb = 0.05 96     64     46     41      912
-================= ====== ====== ====== ======= ========
+The first epoch is judged as well, because a first epoch of payload that
+passed the search would let a second epoch at the start of a new preamble
+give a preset only about 130 symbols into that preamble, too early for the
+search window to reach the marker. With k = 4 the first epoch passes when
+it holds about 80 windows of preamble or more, the same as in the search, so
+the Timing budget section holds for a new burst as well. A new preamble has
+filled at least about 400 of the 640 folded windows at the end of its
+second epoch, against 320 for G, so the watch finds a new burst down to
+about 0.4 times the ns of the current one, less the spread of the sums.
 
-With the default i_det_min the watch minimum is 128. At ns = 2 and
-nb = 0.05 it is 2.2 times the largest payload signal, and the smallest
-preamble signal is 3.4 times the minimum. At ns = 1 and nb = 0.2 the two
-factors are 2.8 and 1.7. The payload signal rises with ns, and at ns = 4 the
-payload factor is down to 1.3.
+The following table gives the margins of the watch at the brightest and
+the dimmest tested level. They come from the reference over the cases of
+the watch set (see Acceptance results), each judged with G from the
+reference preset of its first burst. The payload margin is the least factor
+by which S of a watched epoch of payload would have to grow to meet the
+watch condition, whether or not the search condition passes that epoch. The
+preamble margin is the least factor by which S of a new preamble at its
+preset could shrink before the watch would miss it.
+
+================== ============== ===============
+Link               Payload margin Preamble margin
+================== ============== ===============
+ns = 12, nb = 0.05 2.35           2.84
+ns = 1, nb = 0.2   1.17           2.33
+================== ============== ===============
+
+At the dimmest level the search condition rejects all of those payload
+epochs as well. The payload margin is also 1.16 at ns = 1 and nb = 0.05,
+and at least 1.33 at every other tested level.
 
 Settings
 --------
@@ -268,14 +285,12 @@ Settings
 The settings come from registers of cpd_ctl. They are sampled at the end of
 every peak search (i_det_min, i_det_bg_mul, i_sync_floor, i_sync_bg_mul)
 and at the preset (i_sync_window). The defaults below meet the acquisition
-targets at ns = 2 and nb = 0.05, and keep the fold of a payload below the
-watch minimum.
+targets at ns = 2 and nb = 0.05.
 
 =============== ===== ======= =================================================
 Port            Width Default Meaning
 =============== ===== ======= =================================================
-i_det_min       12    32      Least signal S for a detection, times 4 for
-                              the watch after its second epoch
+i_det_min       12    32      Least signal S for a detection
 i_det_bg_mul    8     16      Signal against background E, in sixteenths
 i_sync_floor    8     124     Sync floor against S − S1, in 1/1024
 i_sync_bg_mul   8     14      Sync threshold against B, in 1/1024
@@ -331,9 +346,25 @@ background stretches of the same sets through the RTL.
 
 make test also sends one burst with 8,000 random payload symbols at
 M = 16, and one at M = 128, for each of 4 seeds at ns = 2 and nb = 0.05.
-The watch must report no new preamble in any of them. With the watch
-minimum equal to i_det_min, the reference and the RTL end the M = 16 burst
-early for seeds 1 and 3.
+The watch must report no new preamble in any of them.
+
+The watch set of make acq-acceptance covers M = 16, 32, 64 and 128 at
+ns = 1, 2, 4, 8 and 12, each with nb = 0.05 and 0.2. For each of these it
+sends one burst whose declared payload of whole codewords, at least 8,000
+random symbols, is watched to its end, and one burst cut 1,500 to 3,000
+symbols into its payload and followed, after a gap shorter than a loss of
+signal, by a new burst at the same level. The first kind must give no new
+preamble, and the second must give a frame lock on the new burst. Every
+preset is checked against the reference as above. make test runs 8 of
+these cases.
+
+In the RTL run 72 of the 80 cases passed, and 34 of the new bursts were
+found by the watch. The others were found by the search after cpd_track
+had ended the cut burst on a loss of signal. The 7 failing cases at ns = 1
+and nb = 0.2 fail before the watch is reached, because the default sync
+threshold gives a false sync in the preamble of the first burst. The case
+at M = 32, ns = 12 and nb = 0.05 stops on the cpd_ingest assertion that
+the events of a window lie after those of the window before.
 
 Ports
 -----

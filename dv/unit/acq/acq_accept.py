@@ -5,6 +5,7 @@
 
 import argparse
 import math
+import multiprocessing
 import os
 import subprocess
 import sys
@@ -125,6 +126,57 @@ def watch_run(sim, out, case):
     return any(line.startswith("PASS") for line in lines), margins, lines
 
 
+def reference_watch(case):
+    """Watch margins of one case on the reference alone, from its first preset.
+
+    The watch starts at the first payload symbol of the first burst and runs
+    to the end of the sent stream, with G from the reference preset.
+    """
+    settings = acq_ref.Settings()
+    stream, _, _, _ = acq_case.generate(case, 1)
+    events = acq_ref.Events(stream.cycles, stream.ticks % acq_case.TICKS_PER_WIN)
+    limit = stream.total_cycles
+    preset = acq_ref.run_fold(events, acq_case.ENABLE_CYCLE + 1, limit, settings)
+    if preset is None:
+        return None
+    payload_slot = stream.burst_first[0] + acq_case.frame_symbols() * acq_case.FRAME_SLOTS
+    start = acq_case.photon.slot_cycle(stream, payload_slot) + 1
+    results = []
+    acq_ref.run_fold(events, start, limit, settings, log=results, watch_end=limit,
+                     burst_signal=preset.burst_signal)
+    worst = None
+    for result in results:
+        if not result.burst_mul:
+            continue
+        signal = max(result.signal, 1)
+        factor = min(acq_ref.WATCH_TOTAL * signal / max(result.total, 1),
+                     result.burst_mul * signal / max(preset.burst_signal, 1))
+        if case.startswith("pay_"):
+            value = 1.0 / max(factor, 1e-9)
+        elif result.detect and result.burst_mul == acq_ref.WATCH_SECOND:
+            value = factor
+        else:
+            continue
+        worst = value if worst is None else min(worst, value)
+    return worst
+
+
+def reference_watch_set(jobs):
+    print("watch set on the reference: level, least payload margin, least preamble margin")
+    cases = list(watch_cases())
+    with multiprocessing.Pool(jobs) as pool:
+        margins = dict(zip(cases, pool.map(reference_watch, cases)))
+    for nb in WATCH_NB:
+        for ns in WATCH_NS:
+            found = {}
+            for kind in ("pay", "trunc"):
+                values = [margins[f"{kind}_m{m}_ns{ns}_nb{nb}"] for m in WATCH_ORDERS]
+                known = [v for v in values if v is not None]
+                found[kind] = f"{min(known):.2f}" if known else "none"
+            print(f"  ns {ns:2d} nb 0.{nb}: payload {found['pay']:>6s}  "
+                  f"preamble {found['trunc']:>6s}")
+
+
 def watch_set(sim, out, jobs):
     cases = list(watch_cases())
     with ThreadPoolExecutor(max_workers=jobs) as pool:
@@ -234,6 +286,7 @@ def main():
         failed |= rtl_locked < need_rtl or rtl_false > FALSE_LIMIT or mismatches > 0
 
     if args.watch_set:
+        reference_watch_set(args.jobs)
         failed |= not watch_set(args.sim, os.path.join(args.out, "watch"), args.jobs)
 
     print("FAIL" if failed else "PASS")
