@@ -113,8 +113,8 @@ The fold detects a preamble when both conditions hold:
 
 The first condition keeps sparse background from passing. The second
 scales the threshold with the measured level. A fold that may hold payload
-must also meet the watch condition at the end of its second epoch, as given
-under New-preamble watch.
+must also meet the watch condition at the end of each epoch, as given under
+New-preamble watch.
 
 Preset
 ------
@@ -253,8 +253,8 @@ The first epoch is judged as well, because a first epoch of payload that
 passed the search would let a second epoch at the start of a new preamble
 give a preset only about 130 symbols into that preamble, too early for the
 search window to reach the marker. With k = 4 the first epoch passes when
-it holds about 80 windows of preamble or more, the same as in the search, so
-the Timing budget section holds for a new burst as well. A new preamble has
+it holds about 80 windows of preamble or more. That is the worst alignment
+of the Timing budget section, so the budget holds for a new burst as well. A new preamble has
 filled at least about 400 of the 640 folded windows at the end of its
 second epoch, against 320 for G, so the watch finds a new burst down to
 about 0.4 times the ns of the current one, less the spread of the sums.
