@@ -67,7 +67,9 @@ The first review found the ten faults in the following table.
      - The fold runs during the payload, and a new preamble or the armed
        start ends the burst with a truncated record. The timing chapter
        states the loss-of-signal rule.
-     - test-top-truncated-long-gap, -short-gap and -no-gap, test-acq-stop
+     - test-top-truncated-long-gap, -short-gap and -no-gap with forced
+       timing, test-top-acq-truncated-long-gap, -short-gap (M=128, 256-slot
+       gap) and -no-gap through acquisition, test-acq-stop
    * - 6
      - A soft reset with a record on the stream under backpressure either
        leaves the queue waiting for a codeword that no longer decodes or
@@ -75,38 +77,40 @@ The first review found the ten faults in the following table.
      - Serious
      - The output stage keeps the decision buffer of its started record to
        the last beat. Everything else is discarded and counted.
-     - test-ctl-srst, test-top-soft-reset
+     - test-ctl-srst, test-top-soft-reset (record held 40 beats in),
+       test-top-srst-first-beat (only the status beat sent, an access and
+       an event in the first cycle after the reset)
    * - 7
      - In the EN_ACQ = 0 build, loss of signal and a missed sync return to
        an acquisition state that does not exist.
      - Minor
      - With forced timing the block returns to idle or to a pending armed
        start.
-     - test-ctl-live-noacq (loss of signal, then a re-armed burst),
-       test-top-noacq-forced
+     - test-ctl-live-noacq, test-top-noacq-los-rearm (loss of signal in
+       mid-burst, then a burst armed after it), test-top-noacq-forced
    * - 8
      - A codeword with no signal never reaches the decoder in a live burst,
        because loss of signal ends the burst first.
      - Minor
      - The error table says so. The estimate floors are exercised with weak
        but nonzero signal.
-     - test-chest (nb = 0, ns = 0 and very weak signal). The top-level
-       weak-signal and zero-background scenarios are not written yet
+     - test-chest (nb = 0, ns = 0 and very weak signal),
+       test-top-weak-signal (ns 0.05, nb 0.05) and test-top-no-background
+       (ns 0.5, nb 0), every record with its CRC flag, ns and nb
    * - 9
      - With no background a sync threshold scaled only by the background is
        zero, and sync locks one symbol early on a partial match.
      - Minor
      - The threshold is the larger of a floor scaled by the peak signal and
        a multiple of the background.
-     - test-acq-nb0
+     - test-acq-nb0, test-top-acq-sync-nb0
    * - 10
      - The window buffers and boundary metrics need about 140 kbit, not
        60 kbit, and an M=128 iteration takes about 2,300 cycles.
      - Minor
      - Budgets corrected.
      - make synth DESIGN=<unit> storage figures, test-inner and
-       test-outer phase cycles. The decision buffers hold twice their
-       budget (README, known issues)
+       test-outer phase cycles
 
 Second review
 -------------
@@ -183,3 +187,95 @@ decode test after the code had been specified.
        addressing are unchanged.
      - test-model-decode (puncturing weight check and noiseless decode at
        every M), test-outer at rate 2/3
+
+Code review of the RTL
+----------------------
+
+A read of the landed RTL and testbench found the faults in the following
+table. Each was fixed at its cause with a test that failed before the fix,
+except where the fix column says the fault is still open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 16
+     - With R at 0x07FF_CB93, I at its negative limit and a correction of
+       1/16 slot the NCO step is 7.936 slots. An event at tick 127 of a
+       window that starts 1/32 slot or more into a slot lies past the open
+       slot, and cpd_ingest dropped it. It was counted as an event but in
+       no slot, guard sum or timing sum. Any correction above 1/32 slot can
+       do this.
+     - Serious
+     - cpd_ingest carries the bin after the open slot into slot 1 of the
+       next window. The timing chapter gives the step range of 7.936 to
+       8.064 slots and the carry rule.
+     - test-ingest-limit_low and -limit_high (both failed before the fix),
+       test-top-slot-order-limit, assertions a_no_late_event and
+       a_carry_short
+   * - 17
+     - A bright link (ns of 4 or more at nb = 0.05) folds a random M=16
+       payload to a peak near or above the absolute watch minimum of
+       4·i_det_min = 128, so the watch reports a new preamble in mid-payload
+       and truncates the burst.
+     - Serious
+     - Both watch epochs are judged against the fold total (16·S ≥ T) and
+       the preamble signal G of the current burst (4·S ≥ G in the first
+       epoch, 2·S ≥ G in the second), with no absolute minimum.
+     - test-acq-pay_* and test-acq-trunc_* in CI, the watch set of make
+       acq-acceptance. At ns = 1, nb = 0.2 the default sync threshold gives
+       false syncs before the watch starts (known issue)
+   * - 18
+     - Tracking met 0.03 slot RMS at seed 1 only. Over seeds 1 to 20,
+       21 of 220 runs were above 0.03 slot (0.046 at worst) and one
+       M=128 run slipped.
+     - Serious
+     - The early-late error adds both neighbouring data slots measured
+       from the pulse-slot centre, the filter shifts drop one bit, and the
+       lock average uses the pulse sum. The acceptance run takes 20 seeds
+       a case and reports the worst. Still open: 10 of 220 runs stay above
+       0.03 slot (README, known issues).
+     - make track-acceptance, test-track-accept-subset,
+       test-track-accept-m128
+   * - 19
+     - No simulation started from random initial state, so a register that
+       relied on its initial value passed. Once random state was used, the
+       range checks of the RAM wrappers fired at the first edge of reset,
+       the interleaver range checks fired before the first phase start, and
+       the gate netlist of cpd_ctl left tlast, tuser and the released buffer
+       index unknown after reset.
+     - Minor
+     - Every simulator is built with random flop and RAM contents and run
+       with a fixed seed a test. The RAM range checks start one edge after
+       the first and the interleaver checks once a phase start has loaded
+       the address state. cpd_ctl_out holds tlast and tuser low without a
+       beat and takes the buffer index only at a pop.
+     - every test (dv/bin/simrun), test-top-init-seeds (same traffic from
+       two initial-state seeds, compared beat by beat),
+       netlist-xcheck-cpd_ctl
+   * - 20
+     - The decision buffers held 44,928 bits against 22,400 in the plan:
+       raw decisions in about 24,000 flops (128,000 cells) and a
+       descrambled copy in macros.
+     - Serious
+     - One 175 × 64 RAM a buffer in codeword order, fed by a staging word
+       an engine and masked read-modify-writes. The CRC pass and the output
+       descramble on read, and the final CRC pass overlaps the next
+       codeword's first inner phase.
+     - test-dec, formal-dbuf, make synth DESIGN=cpd_dbuf,
+       test-top-acceptance1
+   * - 21
+     - cpd_top, cpd_outer_engine and cpd_maxstar ended without
+       assertions, so a stream or register response that changed under
+       backpressure, or a transfer taken in reset, went unchecked.
+     - Minor
+     - Block-level assertions in cpd_top (outputs idle in reset, nothing
+       counted or taken in either reset, stream and register responses
+       held under backpressure) and invariants in the outer engine and
+       max*.
+     - every top-level scenario, with assertions on
