@@ -3,7 +3,7 @@
 # =============================================================================
 
 FORMAL_BUILD   := $(BUILD_DIR)/formal
-FORMAL_TIMEOUT ?= 1800
+FORMAL_TIMEOUT ?= 900
 
 # Name and script of each proof run here. Engine and depth are read from the
 # script, so the report always shows what was run.
