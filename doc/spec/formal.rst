@@ -38,8 +38,9 @@ formal-pi   cpd_outer_pi_formal      yices      bmc     40          28 s (both s
 ctl-order has not been decided. Its base case passes at depth 3. The
 induction step (yices at k = 2, 3 and 8, bitwuzla at k = 2) was stopped
 after 2 to 10 minutes without a result, and abc pdr after 30 minutes or
-more on each of three versions of the harness. A bounded run of depth 16
-with yices had not finished step 9 after two minutes. ``make formal`` stops
+more on each of three versions of the harness. Bounded runs of depth 16 and 24
+with yices reached steps 8 and 9 in about two minutes and were stopped
+there. ``make formal`` stops
 each proof after 900 seconds (``FORMAL_TIMEOUT``) and fails until this proof
 closes, and CI reports it as a known failure. The record order is also
 checked in every simulation by the assertions a_start_order and
