@@ -33,6 +33,7 @@ ctl-order   cpd_ctl_order_formal     abc pdr    prove   none        undecided, 3
 ctl-axil    cpd_ctl_axil_formal      yices      prove   k = 4       2 s
 take        cpd_take_formal          yices      prove   k = 2       2 s
 formal-pi   cpd_outer_pi_formal      yices      bmc     40          28 s (both sizes)
+formal-dbuf cpd_dbuf_own_formal      yices      prove   k = 4       15 s
 =========== ======================== ========== ======= =========== ================
 
 ctl-order has not been decided. Its base case passes at depth 3. The
