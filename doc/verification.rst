@@ -28,6 +28,12 @@ Flag                                Effect
 ``-j 3`` (``SIM_JOBS``)             Compile jobs of one simulator build
 =================================== ==========================================
 
+The top-level simulators take the cover-point counters but not the line
+counters. Line counters on every instance of the 16 engines of each SISO
+and the 96 LLR lane RAMs gave a coverage set-up function of 10 MB of C++
+and a build of over an hour of CPU time, so the line and branch figures
+come from the unit testbenches, and rtl/top has none.
+
 Every run goes through ``dv/bin/simrun``. It draws a fixed seed from the test
 target name (the CRC of the name), prints it as ``simrun: <test> seed <n>``,
 and adds ``+verilator+seed+<n>``, ``+verilator+rand+reset+2`` and a coverage

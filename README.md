@@ -46,33 +46,45 @@ ports and registers in `doc/interface.rst` and the review findings in
 | `dv/tb/` | Top-level testbench: front-end BFM, AXI4-Lite master, AXI4-Stream sink, scoreboard |
 | `dv/unit/` | Unit testbenches |
 | `dv/tests/cases/` | Top-level scenarios |
-| `dv/formal/` | SymbiYosys proofs of the interleaver address generator and of decision buffer ownership |
+| `dv/formal/` | SymbiYosys harnesses: interleaver, count and decision buffer ownership, record order, progress bounds |
 | `dv/mutants/` | Mutant table and scripts |
-| `syn/` | Synthesis configuration, SDC and elaboration check |
+| `syn/` | Flow configuration, SDC, layout wrappers of replicated elements, report scripts |
+| `dv/netlist/` | Reset-X check and top-level shell for gate netlists |
 
 ## Testing
 
 The test command is `bash .ci/run`. It installs the packages it needs and
-runs the steps below, ending with one line `N passed, N failed`. A run took
-35 minutes on 8 cores, most of it in the top-level scenarios and the
-mutants, well past the ten minutes it aims at.
+runs the steps below, ending with one line `N passed, N failed`. Every
+simulator starts from random flop and RAM contents, with a fixed seed drawn
+from the test name (`dv/bin/simrun`). Tests listed in
+`dv/known_failures.txt` run and are reported with their reason, but do not
+fail CI.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default, MAX_M=64 and EN_ACQ=0 builds |
 | `make test` | Model self-tests, unit tests and top-level scenarios (`TEST_JOBS=N` runs test families side by side) |
+| `make coverage` | Line and branch figures per unit and the test plan's cover points, from the data `make test` left behind |
 | `make elab` | Yosys elaboration of each build, no latch, loop, undriven or multiply driven net |
+| `make formal` | SymbiYosys proofs of ownership, record order and progress bounds, and the interleaver proof |
 | `make mutants` | Mutants of the units listed in `dv/mutants/ci_units.txt` |
 
 Targets outside CI: `make fer` (accuracy, about 30 minutes),
-`make acq-acceptance` (all 200 bursts and 200 background-only runs),
-`make track-acceptance`, `make top-macros` (a top-level scenario on the RAM
-macro mapping) and `make synth`. CI runs fixed subsets of the two
-acceptance runs instead: `test-acq-accept-subset` (seeds 1 to 8 of both
-sets), `test-track-accept-subset` and `test-track-accept-m128`.
+`make acq-acceptance` (all 200 bursts, 200 background-only runs and the
+80-case watch set), `make track-acceptance` (11 cases at 20 seeds each),
+`make top-macros` (a top-level scenario on the RAM macro mapping),
+`make synth`, `make pnr` and the netlist checks (`make netlist-xcheck`,
+`make netlist-test-top`). CI runs fixed subsets of the two acceptance runs
+instead: `test-acq-accept-subset` (seeds 1 to 8 of both sets), eight
+`test-acq-pay_*` and `test-acq-trunc_*` cases of the watch set,
+`test-track-accept-subset` and `test-track-accept-m128`. No test moved out
+of CI.
 
-Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Python 3
-with NumPy and SciPy, and the OpenROAD flow scripts for synthesis.
+Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
+yices, Python 3 with NumPy and SciPy, Icarus Verilog for the netlist checks,
+and the OpenROAD flow scripts for synthesis and layout.
+
+@@CI@@
 
 ## Measured results
 
@@ -90,27 +102,44 @@ Accuracy figures are 10·log10(ns) at nb = 0.05 per slot.
 | Required ns at FER 1e-2, M=64 rate 1/2 | bit-true within 0.3 dB of float | 1.967 dB against 1.924 dB, gap 0.044 dB | `make fer` |
 | Acquisition within the preamble, ns=2, nb=0.05, ±50 ppm | at least 198 of 200 | 200 of 200 (RTL) | `make acq-acceptance` |
 | False syncs in background-only bursts | at most 1 of 200 | 0 of 200 | `make acq-acceptance` |
-| RMS slot-phase error after lock, 1 ppm/s drift | at most 0.03 slot | 0.014 to 0.021 (4 cases, seed 1) | `make track-acceptance` |
+| New-preamble watch set (M = 16 to 128, ns = 1 to 12, nb = 0.05 and 0.2) | no false watch, every new burst found | 72 of 80 cases pass, the 8 others fail on false syncs at ns=1, nb=0.2 (known issues) | `make acq-acceptance` |
+@@TRACK@@
 
 The FER run uses up to 600 codewords a point on a 0.1 dB grid and a
-maximum-likelihood fit of the waterfall (`dv/model/fer.py`).
+maximum-likelihood fit of the waterfall (`dv/model/fer.py`). It was not
+rerun after the tracking and decision-buffer changes, which do not touch
+the decoder arithmetic.
+
+@@COV@@
+
+### Synthesis
 
 Synthesis at the slow corner before placement, 3.0 ns clock, with the stock
 ASAP7 flow, gave the figures below (`make synth DESIGN=<unit>`). Every timed
-unit meets 3.0 ns. cpd_inner, cpd_acq and the whole cpd_top did not finish
-synthesis within the session, so paths between units are not timed.
+unit meets 3.0 ns. The whole cpd_top did not fit: its synthesis was stopped
+at 8.1 GB after 32 minutes, still in Yosys's first optimization pass, to keep
+memory for the other work, and the unit figures below (over 1.4 million
+cells together) put it well past the machine's 24 GiB. Paths between units
+are therefore not timed. Synthesis of cpd_inner at full size was ended by
+the out-of-memory killer after 79 minutes in technology mapping, so the
+inner figures are those of one engine with its control (`cpd_pnr_inner`).
 
-| Unit | Cells | Flops | Macros | Worst slack (ps) |
+| Unit | Cells | Flops | Macros | Worst setup slack (ps) |
 |---|---|---|---|---|
 | cpd_ingest | 10,330 | 916 | | +1,752 |
 | cpd_track | 6,928 | 745 | | +1,384 |
+| cpd_acq | 128,003 | 11,096 | | +1,044 |
 | cpd_chest | 9,563 | 613 | | +1,817 |
 | cpd_cwbuf | 71,597 | 3,365 | 384 fakeram7_128x64 | +860 |
+| one inner engine (`cpd_pnr_inner`) | 85,784 | 10,824 | | +1,584 |
 | cpd_outer | 524,117 | 75,396 | | +1,330 |
 | cpd_dbuf | 11,391 | 1,562 | 6 fakeregfile_64x64 | +1,442 |
 | cpd_seq | 1,745 | 377 | | +1,583 |
 | cpd_llrmem | 585,182 | 101,952 | | +1,761 |
 | cpd_ctl | 14,026 | 2,066 | | +1,568 |
+
+The ingest and track figures are from before this release's slot-order and
+loop changes, and the cpd_ctl figure from before its output-stage change.
 
 Storage against the plan's budget is given below.
 
@@ -122,49 +151,101 @@ Storage against the plan's budget is given below.
 | Window buffers and boundary metrics | about 140,000 | about 124,000 from the RTL (outer 59,712 in flops, inner 64,512 in shared RAMs), plus the inner boundary metrics |
 | Fold bins | about 7,200 | 9 x 80 bins in registers, not measured |
 
+### Layout
+
+The design is past 40,000 cells, so `make pnr LAYOUT=<name>` lays it out
+unit by unit from `syn/config.mk` and `syn/cpd.sdc`: cpd_ingest, cpd_track,
+cpd_chest, cpd_seq, cpd_ctl and cpd_acq whole, and the replicated elements
+through wrappers in `syn/`: one inner engine with its window schedule and
+phase control (`cpd_pnr_inner`), one outer engine with its phase control
+and stage pipeline (`cpd_pnr_outer`), one LLR memory bank of six lane RAMs
+with its select (`cpd_pnr_llr_bank`) and one count-buffer bank with its
+macros and port select (`cpd_pnr_cw_bank`). Paths between units and
+between an element and its neighbours are covered only by the unit
+synthesis timing above. `make pnr-report` prints cells, area,
+utilization, setup and hold slack at both corners, unrouted nets and DRC
+count of each layout.
+
+@@PNR@@
+
+### Netlist checks
+
+`make netlist-xcheck LAYOUT=<name>` runs a gate netlist in Icarus with the
+ASAP7 cell models from unknown initial state and fails if any control
+output is unknown after reset. It passes on the cpd_seq routed netlist and
+on the synthesized cpd_chest, cpd_ctl, cpd_pnr_outer and cpd_pnr_inner
+netlists. The top-level test on the synthesized cpd_top netlist
+(`make netlist-test-top`) has not run, because no cpd_top netlist exists.
+
 ## Known issues
 
-Tests and mutants expected to fail are listed in `dv/known_failures.txt`.
-The list below holds the misses, weaknesses and unbuilt parts.
+Tests, proofs and mutants expected to fail are listed in
+`dv/known_failures.txt`. The list below holds the misses, weaknesses and
+unbuilt parts. No entry is a known data corruption or hang of the block in
+its specified operating range, but the misses below keep this from being a
+release.
 
-- Synthesis of cpd_inner, cpd_acq and the whole cpd_top did not finish in
-  the time available, so inter-unit paths and the inner engines' timing are
-  not confirmed. A quick estimate with ideal wires put the inner recursion
-  at 1.32 ns and showed high-fanout nets that only placement will buffer.
-- `make pnr`, coverage and the formal targets for ordering and for count
-  buffer ownership are not built yet. The interleaver proof
-  (`make formal-pi`) is bounded at depth 40, past the end of both passes. An unbounded proof with abc pdr did
-  not converge in 10 minutes.
+- @@TRACKISSUE@@
+- The whole cpd_top does not synthesize within the machine's 24 GiB, and
+  cpd_inner at full size ran out of memory in technology mapping, so paths
+  between units and across the 16 inner engines are not timed.
+- Layout is incomplete. Only cpd_seq has a finished layout (`make pnr`).
+  @@PNRISSUE@@ The count-buffer bank
+  (`cpd_pnr_cw_bank`) fails clock tree synthesis: 361 port-to-register hold
+  paths reach -172 ps, because the clock tree is balanced to the macro clock
+  pins and its delay is far above the 50 ps minimum input delay, and hold
+  repair stops at the flow's buffer limit. One inner engine is 85,784 cells,
+  past the 40,000-cell limit of one layout, and was not laid out. The LLR
+  bank, the outer engine, cpd_ingest, cpd_track, cpd_acq and the decision
+  buffer were not laid out.
+- The gate-level top-level test has not run, because no cpd_top netlist
+  exists. The top-level testbench does not compile in Icarus, so that test
+  is set up in Verilator.
+- The record order proof (`make formal`, ctl-order) is undecided. Induction
+  and abc pdr ran for up to 38 minutes without a result, so `make formal`
+  fails and CI reports it as a known failure. The order is checked in every
+  simulation by the assertions a_start_order and a_send_order in cpd_ctl.
+- Mutant row 7 (cpd_inner) survives. Its equivalence proof
+  (`make formal-proof-inner_alpha`, abc pdr) was stopped at frame 26 after
+  about 30 minutes. Rows 21 and 23 are waived by written argument in
+  `dv/mutants/waivers.txt`, without an eqy proof, because the differences
+  are sequential.
+- At ns=1, nb=0.2 the default sync threshold lets the marker correlation
+  lock on the preamble, so 8 cases of the watch set fail
+  (`test-acq-pay_m16_ns1_nb20`, `test-acq-pay_m128_ns1_nb20`,
+  `test-acq-trunc_m32_ns1_nb20` in CI). The acquisition target at ns=2,
+  nb=0.05 is met.
+- A new burst whose signal is below about 0.4 times that of the current
+  burst can be missed by the new-preamble watch, and then ends the current
+  burst by loss of signal instead.
+- After a burst ends, the fold still holds payload events and can preset on
+  them. The model saw this after 4 burst ends, and each time the sync search
+  ended by loss of signal, but a burst arriving during such a search could
+  lose its preamble. This was reasoned, not shown.
+- In cpd_cwbuf_fill a burst start on a payload beat where a two-half
+  codeword claims its second half would release only the first half. The
+  framing prevents it (a header is followed by at least 16 pad beats), and
+  the ownership proof assumes it.
+- Line and branch coverage come from the unit testbenches. The top-level
+  simulators carry only the cover points, because line counters on every
+  instance made a top-level build take over an hour of CPU time.
+@@COVISSUE@@
+- The acquisition chapter leaves four timings open (the fold start after an
+  enable write, the start of the watch fold, the new fold after the NCO
+  stops in the sync, and whether the frame pulse resets the lock average).
+  The model and the RTL agree on one reading of each.
+- CNT_DEC_BUSY is checked only for its range at the top level, and the
+  interface chapter's description does not say that the overlapped final
+  CRC pass is not counted. The outcome of a soft reset while the output
+  stage has started the next record is left free and not tested.
+- Header errors and sync misses on the live acquisition path have no
+  top-level scenario.
 - cpd_outer and cpd_llrmem keep about 160 kbit in flops, because arrays of
   4,096 bits or less stay out of macros, which makes each over 500,000
-  cells. A layout of the full design will need them in RAM macros.
+  cells.
 - The count buffers map onto 384 fakeram7_128x64 tiles, under a cap of 8
   macros an array. Two fakeram_256x128 an array would give 128 macros at
   about 30% more macro area. Read data of a mapped single-port RAM after a
   write is undefined in the macro model. No consumer relies on it.
-- The tracking target is met at the acceptance seed in every case. Over
-  seeds 2 to 5 one acquisition case at M=128 reaches 0.034 slot and the
-  short forced cases reach 0.038 slot.
-- The timing chapter states that slots complete in order because the NCO
-  step stays above 7.98 slots. With the correction limit of 1/16 slot the
-  step can fall to about 7.94 slots, so a window's last event can lie past
-  the next window's first one. This has not been analysed in the RTL, and
-  no test has shown a fault.
-- The new-preamble watch margin shrinks on bright links: at ns=4, nb=0.05
-  the worst M=16 payload fold reaches 96 against the watch minimum of 128.
 - User data equal to the scrambling sequence would still produce a long run
   of one PPM symbol in the payload.
-- Every top-level scenario uses forced timing. Acquisition through the fold
-  runs in the cpd_acq unit tests and the tracking bench, not in the
-  top-level testbench, and the model has no fold or sync.
-- Event-record queue overflow is tested in the cpd_ctl unit test only, and a
-  soft reset that meets a record whose first beat has already been sent is
-  not exercised at the top level.
-- The top-level scenarios for codewords with very weak signal and with no
-  background photons are not written yet. The chest unit test covers the
-  arithmetic.
-- Of the 31 mutant rows in `dv/mutants/mutants.tsv` (deliberate test bugs,
-  applied to copies), 28 are killed by their unit's tests and rows 21 and 23
-  are waived as equivalent, with reasons in `dv/mutants/waivers.txt`. Row 7
-  (cpd_inner) survives. It is argued equivalent, but no eqy or mcy proof has
-  been run, so it stands in `dv/known_failures.txt`.
