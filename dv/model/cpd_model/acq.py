@@ -26,7 +26,8 @@ HYP_RATES     = tuple(rx.NOMINAL_RATE + delta for delta in RATE_DELTAS)
 SEARCH_ORDER  = np.array(list(range(2, BINS)) + [0, 1])
 BG_SHARE      = 57
 THRESHOLD_MAX = 1023
-WATCH_FACTOR  = 4
+WATCH_FIRST   = 4
+WATCH_SECOND  = 2
 
 # -----------------------------------------------------------------------------
 # Sync
@@ -85,6 +86,7 @@ class Search:
     background: int
     share:      int
     signal:     int
+    total:      int
 
 
 @dataclass
@@ -102,10 +104,11 @@ class Preset:
     new:          bool = False
 
 
-def watch_detects(search, settings):
-    """Detection rule at the end of a second epoch while the watch runs."""
-    return search.signal >= WATCH_FACTOR * settings.det_min and \
-        16 * search.signal >= settings.det_bg_mul * search.share
+def watch_detects(search, settings, second, burst_signal):
+    """Detection rule at the end of an epoch while the watch runs."""
+    factor = WATCH_SECOND if second else WATCH_FIRST
+    return search_detects(search, settings) and 16 * search.signal >= search.total and \
+        factor * search.signal >= burst_signal
 
 
 def search_detects(search, settings):
@@ -131,7 +134,8 @@ def peak_search(bins):
     background = int(total[hyp] - eight[hyp, best])
     share = (BG_SHARE * background) >> 10
     signal = max(peak - share, 0)
-    return Search(hyp, best, peak, int(eight[hyp, best]), background, share, signal)
+    return Search(hyp, best, peak, int(eight[hyp, best]), background, share, signal,
+                  int(total[hyp]))
 
 
 class Fold:
@@ -155,11 +159,12 @@ class Fold:
             bins[hyp] = np.bincount(position >> BIN_SHIFT, minlength=BINS)
         return bins
 
-    def run(self, fold_start, limit, settings, watch_end=None):
+    def run(self, fold_start, limit, settings, watch_end=None, burst_signal=0):
         """Preset of the first fold from fold_start that detects, or None.
 
         watch_end is the first cycle in which the field reads None after a
-        watch fold starts, or None for a plain search.
+        watch fold starts, or None for a plain search. burst_signal is the
+        signal G of the preset that started the watched burst.
         """
         epoch = fold_start
         bins = np.zeros((HYPOTHESES, BINS), dtype=np.int64)
@@ -169,10 +174,8 @@ class Fold:
                               BIN_MAX)
             following = epoch + EPOCH_WINDOWS
             search = peak_search(bins)
-            if first is None:
-                detect = search_detects(search, settings)
-            elif watch_end is not None and watch_end > following - 1:
-                detect = watch_detects(search, settings)
+            if watch_end is not None and watch_end > following - 1:
+                detect = watch_detects(search, settings, first is not None, burst_signal)
             else:
                 detect = search_detects(search, settings)
             self.log.append((fold_start, epoch, first is not None, detect, search))
@@ -332,7 +335,10 @@ def run_live_epoch(scenario, epoch, specs):
     syncs = misses = news = 0
     while True:
         watch_end = watching.stop_cycle if watching is not None else None
-        preset = fold.run(fold_start, limit, settings, watch_end)
+        burst_signal = 0
+        if watching is not None:
+            burst_signal = max(watching.preset.signal - watching.preset.first_signal, 0)
+        preset = fold.run(fold_start, limit, settings, watch_end, burst_signal)
         if preset is None:
             break
         preset.new = watch_end is not None and watch_end >= preset.window
