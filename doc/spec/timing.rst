@@ -219,20 +219,23 @@ data slot with the highest saturated count, the lowest slot on a tie. With
 S(j) the timing sum and C(j) the saturated count of data slot j, the pulse
 sum of the symbol is s = S(p) and its error is
 
-   e = S(p) + S(p − 1) − 64·C(p − 1) + S(p + 1) + 64·C(p + 1)
+   e = S(p) + 128·(C(p + 1) − C(p − 1))
 
-which measures the events of both neighbouring data slots from the centre
-of the pulse slot. When p is the first or the last data slot of the symbol,
-e = 2·S(p). Both are zero when another data slot has the same count as p,
-which includes a symbol with no event in its data slots. e lies between
-−3,408 and 3,408. Pad symbols update nothing.
+When p is the first or the last data slot of the symbol, e = S(p). Both are
+zero when another data slot has the same count as p, which includes a symbol
+with no event in its data slots. e lies between −2,416 and 2,416. Pad
+symbols update nothing.
 
-A pulse that fills its slot moves the pulse sum by only half its offset,
-because the events that cross into a neighbouring slot leave it. The
-neighbour terms restore the full offset and, at ns = 2 and nb = 0.05, cut
-the variance of the phase measured by one symbol about 2.5 times. At the
-first and the last data slot one neighbour is a guard slot, and the doubled
-pulse sum keeps the same gain there.
+A pulse that fills its slot moves events into a neighbouring slot in
+proportion to its offset. The count term weighs each of them as an offset
+of 2 slots and carries most of the gain. The timing sums of the neighbours
+are left out because they add the noise of every background event in them
+for little gain. At ns = 2 and nb = 0.05 the mean slope of e is about 155
+per slot and its standard deviation about 42, which is close to the best
+ratio that any weight of the counts gives. At the first and the last data
+slot one neighbour is a guard slot, which the loop does not see. The pulse
+sum alone has about a fifth of the gain there and a similar share of the
+variance, so it is taken unscaled.
 
 A tie carries no information on which slot holds the pulse. Taking the
 lower slot's timing sum biases the error of a pulse split across two
@@ -245,12 +248,11 @@ Loop filter
 Each error updates the loop as follows, in two's complement arithmetic with
 >>> the arithmetic right shift.
 
-   c = clamp((e·2^17) >>> kp, −2^20, 2^20)
+   c = clamp((e·2^16) >>> kp, −2^20, 2^20)
 
-   I = clamp(I − ((e·2^15) >>> ki), −2^22, 2^22)
+   I = clamp(I − ((e·2^14) >>> ki), −2^22, 2^22)
 
-Because e has twice the gain of the pulse sum, both shifts are one bit
-smaller than for the pulse sum, and the loop keeps the dynamics that the
+The factors 2^16 and 2^14 scale the slope of e to the loop gains that the
 gain schedule below was set for. c is a one-time phase correction in NCO
 units and is limited to 1/16 slot.
 I is the frequency term in 1/256 of an NCO unit, and I >>> 8 is added to
@@ -296,16 +298,19 @@ listed in the following table.
 ========= ====== ======= =======
 Stage     offset kp_wide ki_wide
 ========= ====== ======= =======
-Forced    2      5       8
+Forced    2      5       5
 Preset    2      6       5
 Payload   2      5       6
 ========= ====== ======= =======
 
 The frequency term acts on every window, so a long symbol takes a larger
 rate step from the same error. The term s in ki makes up for this, and with
-ki = 2·kp − 7 + s the damping factor is 0.8 to 0.9 at every M. The wide
-shifts of the Preset stage allow for a preset rate error of up to 62 ppm,
-those of the Forced stage for a programmed rate within about 10 ppm. With
+ki = 2·kp − 7 + s the damping factor is about 0.7 at every M. The wide
+shifts of the Preset stage allow for a preset rate error of up to 62 ppm.
+The Forced stage takes the same integral shift, because a weaker integral
+term leaves a programmed rate error of a few ppm in the loop while the
+schedule narrows, and the phase then carries it as an offset for thousands
+of symbols. With
 the defaults the loop reaches KP = 9 after 2,048 locked symbols.
 
 Gains and thresholds

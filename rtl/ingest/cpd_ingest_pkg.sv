@@ -68,7 +68,7 @@ package cpd_ingest_pkg;
     case (stage)
       GEAR_PRESET:  return '{offset: 3'd2, kp_wide: 4'd6, ki_wide: 5'd5};
       GEAR_PAYLOAD: return '{offset: 3'd2, kp_wide: 4'd5, ki_wide: 5'd6};
-      default:      return '{offset: 3'd2, kp_wide: 4'd5, ki_wide: 5'd8};
+      default:      return '{offset: 3'd2, kp_wide: 4'd5, ki_wide: 5'd5};
     endcase
   endfunction
 

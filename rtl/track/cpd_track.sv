@@ -47,7 +47,7 @@ module cpd_track
   localparam logic [SYM_TAG_W-1:0] LEADIN_TAG = '1;
   localparam logic [NCO_W-1:0] PHASE_MAX = NCO_W'((LEADIN_SLOTS << NCO_FRAC_W) - 1);
   localparam logic [NCO_W-1:0] RATE_NOMINAL = NCO_W'(SLOTS_PER_CYCLE << NCO_FRAC_W);
-  localparam logic [NCO_W-1:0] RATE_SPAN = NCO_W'(13422);
+  localparam logic [NCO_W-1:0] RATE_SPAN = NCO_W'(13421);
 
   // ---------------------------------------------------------------------------
   // Armed start

@@ -36,7 +36,7 @@ module cpd_track_loop
 );
 
   localparam int TREE_N = 16;
-  localparam int ERR_SHIFT_W = ERR_W + 17;
+  localparam int ERR_SHIFT_W = ERR_W + 16;
   // The frequency term keeps 8 bits below the step's LSB, so that shifts KI
   // above 8 do not round every update down and bias the phase.
   localparam int INT_FRAC_W = 8;
@@ -94,10 +94,8 @@ module cpd_track_loop
   field_e [WIN_SLOTS-1:0]              batch_field_r;
   logic                                prev_open_r;
   logic   [  COUNT_W-1:0]              prev_count_r;
-  logic   [   TSUM_W-1:0]              prev_tsum_r;
   logic                                prev_open_nxt;
   logic   [  COUNT_W-1:0]              prev_count_nxt;
-  logic   [   TSUM_W-1:0]              prev_tsum_nxt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -115,32 +113,23 @@ module cpd_track_loop
     batch_last_r  <= i_slot_last;
     batch_field_r <= i_slot_field;
     prev_count_r  <= prev_count_nxt;
-    prev_tsum_r   <= prev_tsum_nxt;
   end
 
   // Last slot of the batch, kept while its symbol goes on
   always_comb begin
     prev_open_nxt  = prev_open_r;
     prev_count_nxt = prev_count_r;
-    prev_tsum_nxt  = prev_tsum_r;
     for (int k = 0; k < WIN_SLOTS; k++) begin
       if (batch_valid_r[k]) begin
         prev_open_nxt  = !batch_last_r[k];
         prev_count_nxt = batch_count_r[k];
-        prev_tsum_nxt  = batch_tsum_r[k];
       end
     end
   end
 
-  // Timing sum of a neighbour, as seen from the slot early_term or late_term it
-  function automatic logic signed [ERR_W-1:0] early_side(input logic [COUNT_W-1:0] count,
-                                                         input logic [TSUM_W-1:0] tsum);
-    return ERR_W'(signed'(tsum)) - signed'(ERR_W'({count, 6'd0}));
-  endfunction
-
-  function automatic logic signed [ERR_W-1:0] late_side(input logic [COUNT_W-1:0] count,
-                                                        input logic [TSUM_W-1:0] tsum);
-    return ERR_W'(signed'(tsum)) + signed'(ERR_W'({count, 6'd0}));
+  // Neighbour count weighed as an offset of two slots
+  function automatic logic signed [ERR_W-1:0] side_term(input logic [COUNT_W-1:0] count);
+    return signed'(ERR_W'({count, 7'd0}));
   endfunction
 
   logic [WIN_SLOTS-1:0][ERR_W-1:0] slot_error;
@@ -153,21 +142,21 @@ module cpd_track_loop
       logic signed [ERR_W-1:0] late_term;
       if (k == 0) begin
         early_ok   = prev_open_r;
-        early_term = early_side(prev_count_r, prev_tsum_r);
+        early_term = side_term(prev_count_r);
       end else begin
         early_ok   = batch_valid_r[k-1] && !batch_last_r[k-1];
-        early_term = early_side(batch_count_r[k-1], batch_tsum_r[k-1]);
+        early_term = side_term(batch_count_r[k-1]);
       end
       late_ok = !batch_last_r[k];
       if ((k < WIN_SLOTS - 1) && batch_valid_r[(k+1)%WIN_SLOTS]) begin
-        late_term = late_side(batch_count_r[(k+1)%WIN_SLOTS], batch_tsum_r[(k+1)%WIN_SLOTS]);
+        late_term = side_term(batch_count_r[(k+1)%WIN_SLOTS]);
       end else begin
-        late_term = late_side(i_slot_count[0], i_slot_tsum[0]);
+        late_term = side_term(i_slot_count[0]);
       end
       if (early_ok && late_ok) begin
-        slot_error[k] = ERR_W'(signed'(batch_tsum_r[k])) + early_term + late_term;
+        slot_error[k] = ERR_W'(signed'(batch_tsum_r[k])) + late_term - early_term;
       end else begin
-        slot_error[k] = ERR_W'(signed'(batch_tsum_r[k])) <<< 1;
+        slot_error[k] = ERR_W'(signed'(batch_tsum_r[k]));
       end
     end
   end
@@ -354,7 +343,7 @@ module cpd_track_loop
     end
   end
 
-  // Lock late_term this symbol's update, counted in time for the next symbol
+  // Lock after this symbol's update, counted in time for the next symbol
   assign err_abs = lock_err_r[TSUM_W-1] ? -lock_err_r : lock_err_r;
   assign lock_avg_nxt = lock_avg_r + LOCK_AVG_W'(err_abs) - (lock_avg_r >> 4);
   assign lock_now = LOCK_LEVEL_W'(lock_avg_nxt) <= i_lock_thr;
@@ -399,7 +388,7 @@ module cpd_track_loop
   logic                          lock_r;
 
   always_comb begin
-    prop_full = (ERR_SHIFT_W'(signed'(err_r)) <<< 17) >>> kp_eff_r;
+    prop_full = (ERR_SHIFT_W'(signed'(err_r)) <<< 16) >>> kp_eff_r;
     if (prop_full > ERR_SHIFT_W'(CORR_LIMIT)) begin
       corr = CORR_W'(CORR_LIMIT);
     end else if (prop_full < -ERR_SHIFT_W'(CORR_LIMIT)) begin
@@ -408,7 +397,7 @@ module cpd_track_loop
       corr = CORR_W'(prop_full);
     end
 
-    int_step  = (INT_STEP_W'(signed'(err_r)) <<< (7 + INT_FRAC_W)) >>> ki_eff_r;
+    int_step  = (INT_STEP_W'(signed'(err_r)) <<< (6 + INT_FRAC_W)) >>> ki_eff_r;
     integ_sum = (INT_STEP_W + 2)'(integ_r) - (INT_STEP_W + 2)'(int_step);
     if (integ_sum > (INT_STEP_W + 2)'(INTEG_LIMIT)) begin
       integ_nxt = INTEG_W'(INTEG_LIMIT);
@@ -520,19 +509,19 @@ module cpd_track_loop
   a_fifo_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_corr_pop |-> o_corr_valid);
 
-  // A correction reaches the queue early_term the NCO enters its target symbol
+  // A correction reaches the queue before the NCO enters its target symbol
   a_corr_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     (push_r && i_nco_active) |-> ((push_tag_r - i_nco_sym) != '0) && ((push_tag_r - i_nco_sym) <= SYM_TAG_W'(LOOP_DELAY)));
 
-  // A stop is known early_term the window that holds its symbol start is planned
+  // A stop is known before the window that holds its symbol start is planned
   a_stop_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     (sym_loop && !stop_req_r && (i_los_syms != '0) && (dark_run_nxt >= i_los_syms) && i_nco_active)
       |-> ((end_tag_r + SYM_TAG_W'(LOOP_DELAY) - i_nco_sym) >= SYM_TAG_W'(2)));
 
   // Symbol ends are at least 2 cycles apart, so the count of the previous
-  // symbol is in early_term the next gains are formed
+  // symbol is in before the next gains are formed
   a_gear_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) sym_loop |-> !err_valid_r);
 

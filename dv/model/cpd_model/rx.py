@@ -55,7 +55,7 @@ STAGE_PAYLOAD  = "payload"
 
 #                offset  kp_wide  ki_wide
 STAGES = {
-    STAGE_FORCED:  (2,      5,       8),
+    STAGE_FORCED:  (2,      5,       5),
     STAGE_PRESET:  (2,      6,       5),
     STAGE_PAYLOAD: (2,      5,       6),
 }
@@ -118,15 +118,13 @@ class Symbol:
         return int(self.tsum[self.pulse_slot()])
 
     def loop_error(self):
-        # neighbours measured from the pulse slot centre, doubled sum at an edge
+        # neighbour counts at two slots each, pulse sum alone at an edge
         if self.tied():
             return 0
         p = self.pulse_slot()
         if p == 0 or p == self.data - 1:
-            return 2 * int(self.tsum[p])
-        early = int(self.tsum[p - 1]) - 64 * int(self.counts[p - 1])
-        late = int(self.tsum[p + 1]) + 64 * int(self.counts[p + 1])
-        return int(self.tsum[p]) + early + late
+            return int(self.tsum[p])
+        return int(self.tsum[p]) + 128 * (int(self.counts[p + 1]) - int(self.counts[p - 1]))
 
     def length_shift(self):
         if self.field != FIELD_PAYLOAD:
@@ -317,8 +315,8 @@ class FrameRunner:
                 kp, ki = loop_shifts(cfg, stage, locked_count, length_shift)
 
                 error = completed.loop_error()
-                proportional = clamp((error << 17) >> kp, -C_LIMIT, C_LIMIT)
-                integral = clamp(integral - ((error << 15) >> ki), -I_LIMIT, I_LIMIT)
+                proportional = clamp((error << 16) >> kp, -C_LIMIT, C_LIMIT)
+                integral = clamp(integral - ((error << 14) >> ki), -I_LIMIT, I_LIMIT)
                 pending[completed.seq + LOOP_DELAY] = (proportional, integral)
 
                 # lock, and the locked count for the next symbol's shifts

@@ -27,7 +27,7 @@ LOOP_DELAY = 4
 CORR_LIMIT = 1 << 20
 # Gain schedule stages: offset, widest proportional shift, widest integral shift
 GEAR = {
-    "forced": (2, 5, 8),
+    "forced": (2, 5, 5),
     "preset": (2, 6, 5),
     "payload": (2, 5, 6),
 }
@@ -168,17 +168,16 @@ class Frame:
 
         pulse = tsum(best_j)
         if best_j in (0, m - 1):
-            e = 2 * pulse
+            e = pulse
         else:
-            e = (pulse + tsum(best_j - 1) - 64 * self.count(s, best_j - 1)
-                 + tsum(best_j + 1) + 64 * self.count(s, best_j + 1))
+            e = pulse + 128 * (self.count(s, best_j + 1) - self.count(s, best_j - 1))
         if sum(self.count(s, j) == best_count for j in range(m)) > 1:
             e = 0
             pulse = 0
         cfg = self.cfg
         kp, ki = self.gains(field)
-        corr = clamp((e << 17) >> kp, -CORR_LIMIT, CORR_LIMIT)
-        self.integ = clamp(self.integ - ((e << 15) >> ki), -FREQ_LIMIT << 8, FREQ_LIMIT << 8)
+        corr = clamp((e << 16) >> kp, -CORR_LIMIT, CORR_LIMIT)
+        self.integ = clamp(self.integ - ((e << 14) >> ki), -FREQ_LIMIT << 8, FREQ_LIMIT << 8)
         self.lock_avg = self.lock_avg + abs(pulse) - (self.lock_avg >> 4)
         if self.lock_avg <= cfg["lock_thr"]:
             self.gear_count = min(self.gear_count + 1, GEAR_COUNT_MAX)
