@@ -221,10 +221,11 @@ sum of the symbol is s = S(p) and its error is
 
    e = S(p) + 128·(C(p + 1) − C(p − 1))
 
-When p is the first or the last data slot of the symbol, e = S(p). Both are
-zero when another data slot has the same count as p, which includes a symbol
-with no event in its data slots. e lies between −2,416 and 2,416. Pad
-symbols update nothing.
+When p is the first or the last data slot of the symbol, e = S(p) in fields
+Header and Payload and e = 4·S(p) in field Sync. Both are zero when another
+data slot has the same count as p, which includes a symbol with no event in
+its data slots. e lies between −2,416 and 2,416. Pad symbols update
+nothing.
 
 A pulse that fills its slot moves events into a neighbouring slot in
 proportion to its offset. The count term weighs each of them as an offset
@@ -235,7 +236,9 @@ per slot and its standard deviation about 42, which is close to the best
 ratio that any weight of the counts gives. At the first and the last data
 slot one neighbour is a guard slot, which the loop does not see. The pulse
 sum alone has about a fifth of the gain there and a similar share of the
-variance, so it is taken unscaled.
+variance, so it is taken unscaled. The preamble places every pulse in
+slot 0, so in field Sync the pulse sum is scaled by 4 to give the loop
+about its full gain.
 
 A tie carries no information on which slot holds the pulse. Taking the
 lower slot's timing sum biases the error of a pulse split across two
@@ -369,7 +372,7 @@ write.
 
 The RMS error is taken over every symbol from the 2,000th symbol after the
 frame start to the end of the burst. In these runs o_lock is first set
-within 68 symbols of the frame start, so the measurement begins 1,932 to
+within 69 symbols of the frame start, so the measurement begins 1,931 to
 2,000 symbols after the lock indication. The target is an RMS error of at
 most 0.03 slot, with no slip, at each of 20 seeds per case. The short cases
 are the forced bursts of make test (4,000 symbols at M=16, 3,000 at M=128)
@@ -382,29 +385,27 @@ RMS error over the 20 seeds. No run slipped.
 ============= ==== ================= =========== ====== ======= ==== =======
 Case          M    Timing            Drift       Mean   Worst   Seed Misses
 ============= ==== ================= =========== ====== ======= ==== =======
-Forced        16   +30 ppm, 8 ppm    1 ppm/s     0.014  0.024   18   0
-Forced        128  −40 ppm, −8 ppm   1 ppm/s     0.013  0.028   20   0
-Acquisition   16   +45 ppm           1 ppm/s     0.014  0.020   15   0
-Acquisition   128  −45 ppm           1 ppm/s     0.017  0.045   17   3
-Stress        16   −20 ppm           10⁴ ppm/s   0.013  0.019   7    0
-Stress        128  +20 ppm, acq.     2·10³ ppm/s 0.021  0.058   6    3
-No gain write 16   +30 ppm, 8 ppm    1 ppm/s     0.014  0.023   14   0
-No gain write 128  −40 ppm, −8 ppm   1 ppm/s     0.016  0.028   8    0
-Short forced  16   +30 ppm, 8 ppm    1 ppm/s     0.019  0.036   15   3
-Short forced  128  −40 ppm, −8 ppm   1 ppm/s     0.013  0.027   19   0
-Short acq.    16   −45 ppm           1 ppm/s     0.015  0.045   4    1
+Forced        16   +30 ppm, 8 ppm    1 ppm/s     0.008  0.014   18   0
+Forced        128  −40 ppm, −8 ppm   1 ppm/s     0.009  0.018   12   0
+Acquisition   16   +45 ppm           1 ppm/s     0.008  0.014   3    0
+Acquisition   128  −45 ppm           1 ppm/s     0.010  0.029   17   0
+Stress        16   −20 ppm           10⁴ ppm/s   0.009  0.013   14   0
+Stress        128  +20 ppm, acq.     2·10³ ppm/s 0.016  0.041   6    1
+No gain write 16   +30 ppm, 8 ppm    1 ppm/s     0.008  0.014   14   0
+No gain write 128  −40 ppm, −8 ppm   1 ppm/s     0.010  0.017   17   0
+Short forced  16   +30 ppm, 8 ppm    1 ppm/s     0.008  0.014   17   0
+Short forced  128  −40 ppm, −8 ppm   1 ppm/s     0.009  0.019   19   0
+Short acq.    16   −45 ppm           1 ppm/s     0.009  0.039   4    1
 ============= ==== ================= =========== ====== ======= ==== =======
 
 The second figure of a forced case is the error of the programmed rate.
-Misses counts the seeds above 0.03 slot. The target is not yet met in four
-cases. Every miss is a slowly decaying offset rather than noise, because the
-mean error of each of those runs is at least 0.8 of its RMS error. In the
-forced cases at M=16 the mean error over symbols 1,000 to 2,000, averaged
-over the seeds, is +0.014 to +0.018 slot, against −0.002 to −0.005 slot in
-the cases through acquisition, so the offset is the programmed rate error,
-which the Forced stage takes up too slowly. The offsets of the cases at
-M=128 through acquisition have not been traced to a cause. In the stress case at M=128 the loop also lags the drift, by about 0.02 slot
-as estimated from the drift and the integral gain.
+Misses counts the seeds above 0.03 slot. The target is not yet met in two
+cases. The stress case at M=128 runs at 2,000 times the drift of the
+target, and at the default shifts its integral gain leaves a lag of about
+0.027 slot, estimated from the drift and the slope of e. At seed 4 of the
+short case through acquisition the loop ends the preamble about 0.1 slot
+off and passes the header with an offset that decays over the whole burst.
+The cause of that offset in the preamble has not been found.
 
 Unit signals
 ------------

@@ -155,6 +155,8 @@ module cpd_track_loop
       end
       if (early_ok && late_ok) begin
         slot_error[k] = ERR_W'(signed'(batch_tsum_r[k])) + late_term - early_term;
+      end else if (batch_field_r[k] == FIELD_SYNC) begin
+        slot_error[k] = ERR_W'(signed'(batch_tsum_r[k])) <<< 2;
       end else begin
         slot_error[k] = ERR_W'(signed'(batch_tsum_r[k]));
       end

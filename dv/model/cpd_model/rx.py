@@ -123,7 +123,7 @@ class Symbol:
             return 0
         p = self.pulse_slot()
         if p == 0 or p == self.data - 1:
-            return int(self.tsum[p])
+            return int(self.tsum[p]) * (4 if self.field == FIELD_SYNC else 1)
         return int(self.tsum[p]) + 128 * (int(self.counts[p + 1]) - int(self.counts[p - 1]))
 
     def length_shift(self):

@@ -168,7 +168,7 @@ class Frame:
 
         pulse = tsum(best_j)
         if best_j in (0, m - 1):
-            e = pulse
+            e = 4 * pulse if field == FIELD_SYNC else pulse
         else:
             e = pulse + 128 * (self.count(s, best_j + 1) - self.count(s, best_j - 1))
         if sum(self.count(s, j) == best_count for j in range(m)) > 1:
