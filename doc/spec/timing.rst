@@ -219,20 +219,26 @@ data slot with the highest saturated count, the lowest slot on a tie. With
 S(j) the timing sum and C(j) the saturated count of data slot j, the pulse
 sum of the symbol is s = S(p) and its error is
 
-   e = S(p) + S(p − 1) − 64·C(p − 1) + S(p + 1) + 64·C(p + 1)
+   e = S(p) + 128·(C(p + 1) − C(p − 1))
 
-which measures the events of both neighbouring data slots from the centre
-of the pulse slot. When p is the first or the last data slot of the symbol,
-e = 2·S(p). Both are zero when another data slot has the same count as p,
-which includes a symbol with no event in its data slots. e lies between
-−3,408 and 3,408. Pad symbols update nothing.
+When p is the first or the last data slot of the symbol, e = S(p) in fields
+Header and Payload and e = 4·S(p) in field Sync. Both are zero when another
+data slot has the same count as p, which includes a symbol with no event in
+its data slots. e lies between −2,416 and 2,416. Pad symbols update
+nothing.
 
-A pulse that fills its slot moves the pulse sum by only half its offset,
-because the events that cross into a neighbouring slot leave it. The
-neighbour terms restore the full offset and, at ns = 2 and nb = 0.05, cut
-the variance of the phase measured by one symbol about 2.5 times. At the
-first and the last data slot one neighbour is a guard slot, and the doubled
-pulse sum keeps the same gain there.
+A pulse that fills its slot moves events into a neighbouring slot in
+proportion to its offset. The count term weighs each of them as an offset
+of 2 slots and carries most of the gain. The timing sums of the neighbours
+are left out because they add the noise of every background event in them
+for little gain. At ns = 2 and nb = 0.05 the mean slope of e is about 155
+per slot and its standard deviation about 42, which is close to the best
+ratio that any weight of the counts gives. At the first and the last data
+slot one neighbour is a guard slot, which the loop does not see. The pulse
+sum alone has about a fifth of the gain there and a similar share of the
+variance, so it is taken unscaled. The preamble places every pulse in
+slot 0, so in field Sync the pulse sum is scaled by 4 to give the loop
+about its full gain.
 
 A tie carries no information on which slot holds the pulse. Taking the
 lower slot's timing sum biases the error of a pulse split across two
@@ -245,12 +251,11 @@ Loop filter
 Each error updates the loop as follows, in two's complement arithmetic with
 >>> the arithmetic right shift.
 
-   c = clamp((e·2^17) >>> kp, −2^20, 2^20)
+   c = clamp((e·2^16) >>> kp, −2^20, 2^20)
 
-   I = clamp(I − ((e·2^15) >>> ki), −2^22, 2^22)
+   I = clamp(I − ((e·2^14) >>> ki), −2^22, 2^22)
 
-Because e has twice the gain of the pulse sum, both shifts are one bit
-smaller than for the pulse sum, and the loop keeps the dynamics that the
+The factors 2^16 and 2^14 scale the slope of e to the loop gains that the
 gain schedule below was set for. c is a one-time phase correction in NCO
 units and is limited to 1/16 slot.
 I is the frequency term in 1/256 of an NCO unit, and I >>> 8 is added to
@@ -296,16 +301,19 @@ listed in the following table.
 ========= ====== ======= =======
 Stage     offset kp_wide ki_wide
 ========= ====== ======= =======
-Forced    2      5       8
+Forced    2      5       5
 Preset    2      6       5
 Payload   2      5       6
 ========= ====== ======= =======
 
 The frequency term acts on every window, so a long symbol takes a larger
 rate step from the same error. The term s in ki makes up for this, and with
-ki = 2·kp − 7 + s the damping factor is 0.8 to 0.9 at every M. The wide
-shifts of the Preset stage allow for a preset rate error of up to 62 ppm,
-those of the Forced stage for a programmed rate within about 10 ppm. With
+ki = 2·kp − 7 + s the damping factor is about 0.7 at every M. The wide
+shifts of the Preset stage allow for a preset rate error of up to 62 ppm.
+The Forced stage takes the same integral shift, because a weaker integral
+term leaves a programmed rate error of a few ppm in the loop while the
+schedule narrows, and the phase then carries it as an offset for thousands
+of symbols. With
 the defaults the loop reaches KP = 9 after 2,048 locked symbols.
 
 Gains and thresholds
@@ -364,7 +372,7 @@ write.
 
 The RMS error is taken over every symbol from the 2,000th symbol after the
 frame start to the end of the burst. In these runs o_lock is first set
-within 68 symbols of the frame start, so the measurement begins 1,932 to
+within 69 symbols of the frame start, so the measurement begins 1,931 to
 2,000 symbols after the lock indication. The target is an RMS error of at
 most 0.03 slot, with no slip, at each of 20 seeds per case. The short cases
 are the forced bursts of make test (4,000 symbols at M=16, 3,000 at M=128)
@@ -377,29 +385,27 @@ RMS error over the 20 seeds. No run slipped.
 ============= ==== ================= =========== ====== ======= ==== =======
 Case          M    Timing            Drift       Mean   Worst   Seed Misses
 ============= ==== ================= =========== ====== ======= ==== =======
-Forced        16   +30 ppm, 8 ppm    1 ppm/s     0.014  0.024   18   0
-Forced        128  −40 ppm, −8 ppm   1 ppm/s     0.013  0.028   20   0
-Acquisition   16   +45 ppm           1 ppm/s     0.014  0.020   15   0
-Acquisition   128  −45 ppm           1 ppm/s     0.017  0.045   17   3
-Stress        16   −20 ppm           10⁴ ppm/s   0.013  0.019   7    0
-Stress        128  +20 ppm, acq.     2·10³ ppm/s 0.021  0.058   6    3
-No gain write 16   +30 ppm, 8 ppm    1 ppm/s     0.014  0.023   14   0
-No gain write 128  −40 ppm, −8 ppm   1 ppm/s     0.016  0.028   8    0
-Short forced  16   +30 ppm, 8 ppm    1 ppm/s     0.019  0.036   15   3
-Short forced  128  −40 ppm, −8 ppm   1 ppm/s     0.013  0.027   19   0
-Short acq.    16   −45 ppm           1 ppm/s     0.015  0.045   4    1
+Forced        16   +30 ppm, 8 ppm    1 ppm/s     0.008  0.014   18   0
+Forced        128  −40 ppm, −8 ppm   1 ppm/s     0.009  0.018   12   0
+Acquisition   16   +45 ppm           1 ppm/s     0.008  0.014   3    0
+Acquisition   128  −45 ppm           1 ppm/s     0.010  0.029   17   0
+Stress        16   −20 ppm           10⁴ ppm/s   0.009  0.013   14   0
+Stress        128  +20 ppm, acq.     2·10³ ppm/s 0.016  0.041   6    1
+No gain write 16   +30 ppm, 8 ppm    1 ppm/s     0.008  0.014   14   0
+No gain write 128  −40 ppm, −8 ppm   1 ppm/s     0.010  0.017   17   0
+Short forced  16   +30 ppm, 8 ppm    1 ppm/s     0.008  0.014   17   0
+Short forced  128  −40 ppm, −8 ppm   1 ppm/s     0.009  0.019   19   0
+Short acq.    16   −45 ppm           1 ppm/s     0.009  0.039   4    1
 ============= ==== ================= =========== ====== ======= ==== =======
 
 The second figure of a forced case is the error of the programmed rate.
-Misses counts the seeds above 0.03 slot. The target is not yet met in four
-cases. Every miss is a slowly decaying offset rather than noise, because the
-mean error of each of those runs is at least 0.8 of its RMS error. In the
-forced cases at M=16 the mean error over symbols 1,000 to 2,000, averaged
-over the seeds, is +0.014 to +0.018 slot, against −0.002 to −0.005 slot in
-the cases through acquisition, so the offset is the programmed rate error,
-which the Forced stage takes up too slowly. The offsets of the cases at
-M=128 through acquisition have not been traced to a cause. In the stress case at M=128 the loop also lags the drift, by about 0.02 slot
-as estimated from the drift and the integral gain.
+Misses counts the seeds above 0.03 slot. The target is not yet met in two
+cases. The stress case at M=128 runs at 2,000 times the drift of the
+target, and at the default shifts its integral gain leaves a lag of about
+0.027 slot, estimated from the drift and the slope of e. At seed 4 of the
+short case through acquisition the loop ends the preamble about 0.1 slot
+off and passes the header with an offset that decays over the whole burst.
+The cause of that offset in the preamble has not been found.
 
 Unit signals
 ------------
