@@ -235,11 +235,13 @@ except where the fix column says the fault is still open.
        21 of 220 runs were above 0.03 slot (0.046 at worst) and one
        M=128 run slipped.
      - Serious
-     - The early-late error adds both neighbouring data slots measured
-       from the pulse-slot centre, the filter shifts drop one bit, and the
-       lock average uses the pulse sum. The acceptance run takes 20 seeds
-       a case and reports the worst. Still open: 10 of 220 runs stay above
-       0.03 slot (README, known issues).
+     - The early-late error is the pulse slot's timing sum plus 128 times
+       the count difference of its late and early neighbours, the filter
+       factors are 2^16 and 2^14, the lock average uses the pulse sum, and
+       the Forced stage of the gain schedule takes the integral shift of
+       the Preset stage. The acceptance run takes 20 seeds a case and
+       reports the worst. Still open: 2 of 220 runs stay above 0.03 slot
+       (README, known issues).
      - make track-acceptance, test-track-accept-subset,
        test-track-accept-m128
    * - 19

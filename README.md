@@ -103,7 +103,7 @@ Accuracy figures are 10·log10(ns) at nb = 0.05 per slot.
 | Acquisition within the preamble, ns=2, nb=0.05, ±50 ppm | at least 198 of 200 | 200 of 200 (RTL) | `make acq-acceptance` |
 | False syncs in background-only bursts | at most 1 of 200 | 0 of 200 | `make acq-acceptance` |
 | New-preamble watch set (M = 16 to 128, ns = 1 to 12, nb = 0.05 and 0.2) | no false watch, every new burst found | 72 of 80 cases pass, the 8 others fail on false syncs at ns=1, nb=0.2 (known issues) | `make acq-acceptance` |
-@@TRACK@@
+| RMS slot-phase error after lock, 1 ppm/s drift, 11 cases at 20 seeds each | at most 0.03 slot | 218 of 220 runs within, mean 0.008 to 0.016 a case; worst 0.041 (stress128, seed 6) and 0.039 (shortacq16, seed 4), every other case at most 0.029 | `make track-acceptance` |
 
 The FER run uses up to 600 codewords a point on a 0.1 dB grid and a
 maximum-likelihood fit of the waterfall (`dv/model/fer.py`). It was not
@@ -185,7 +185,12 @@ unbuilt parts. No entry is a known data corruption or hang of the block in
 its specified operating range, but the misses below keep this from being a
 release.
 
-- @@TRACKISSUE@@
+- The tracking target is missed in 2 of 220 runs of `make track-acceptance`,
+  after two attempts at the loop: stress128 at seed 6 gives 0.041 slot (a
+  stress case at 2,000 ppm/s, where the integral gain at M=128 leaves a lag
+  of about 0.027 slot), and shortacq16 at seed 4 gives 0.039 slot (the loop
+  moves by about 0.13 slot within 80 symbols of the preset, for a cause not
+  found). These are the best figures.
 - The whole cpd_top does not synthesize within the machine's 24 GiB, and
   cpd_inner at full size ran out of memory in technology mapping, so paths
   between units and across the 16 inner engines are not timed.
