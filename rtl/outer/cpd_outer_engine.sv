@@ -422,31 +422,34 @@ module cpd_outer_engine
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // The engine has no reset, and its controls come from flops that take
+  // their reset at the first clock edge, so every check starts one edge later
+
   // Normalization to state 0
   a_alpha_norm :
-  assert property (@(posedge i_clk) !$past(i_fwd_load || i_fwd_valid) || (alpha_r[0] == '0));
+  assert property (@(posedge i_clk) 1'b1 ##1 (i_fwd_load || i_fwd_valid) |=> (alpha_r[0] == '0));
   a_beta_norm :
-  assert property (@(posedge i_clk) !$past(i_bwd_last || i_bwd_valid) || (beta_r[0] == '0));
+  assert property (@(posedge i_clk) 1'b1 ##1 (i_bwd_last || i_bwd_valid) |=> (beta_r[0] == '0));
 
   // Extrinsics saturate symmetrically, so -32 never leaves
   for (genvar k = 0; k < 3; k++) begin : g_ext_range
     a_ext_range :
-    assert property (@(posedge i_clk) !$past(1'b1, 2) || (llr_t'(o_ext[k]) >= llr_t'(-LLR_MAX)));
+    assert property (@(posedge i_clk) 1'b1 ##1 (llr_t'(o_ext[k]) >= llr_t'(-LLR_MAX)));
   end
 
   // Candidate sums never wrap
   for (genvar k = 0; k < 8; k++) begin : g_mu_range
     a_mu_range :
-    assert property (@(posedge i_clk) !$past(
-        1'b1, 2
-    ) || ((mu_r[k] < mu_t'(3 * SM_MAX)) && (mu_r[k] > mu_t'(3 * SM_MIN))));
+    assert property (@(posedge i_clk)
+      1'b1 ##1 ((mu_r[k] < mu_t'(3 * SM_MAX)) && (mu_r[k] > mu_t'(3 * SM_MIN))));
   end
 
   // Boundary buffer addresses
   a_store_range :
-  assert property (@(posedge i_clk) !i_bwd_store || (int'(i_bwd_store_idx) < BF_DEPTH));
+  assert property (@(posedge i_clk) 1'b1 ##1 i_bwd_store |-> (int'(i_bwd_store_idx) < BF_DEPTH));
   a_binit_range :
-  assert property (@(posedge i_clk) !i_binit_rd_en || (int'(i_binit_rd_idx) < BF_DEPTH));
+  assert property (@(posedge i_clk)
+    1'b1 ##1 i_binit_rd_en |-> (int'(i_binit_rd_idx) < BF_DEPTH));
 `endif
 
 endmodule
