@@ -84,7 +84,17 @@ Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
 yices, Python 3 with NumPy and SciPy, Icarus Verilog for the netlist checks,
 and the OpenROAD flow scripts for synthesis and layout.
 
-@@CI@@
+A full `.ci/run` of this release has not completed. One run on an 8-core
+machine shared with two layouts and other simulator builds passed lint and
+73 unit-level targets, then reached the 30-minute test time-out in the
+first top-level targets while their simulators were still compiling under
+that load, and was stopped. In that run test-outer and test-dec also
+stopped on outer-engine assertions that fired before the first clock edge;
+those assertions were corrected afterwards and test-outer passes. The
+previous release's run took 35 minutes on 8 cores with 24 top-level
+scenarios, and this release has 63. The aim of about 30 minutes on 8 cores
+is therefore not shown to be met, and the time on 2 cores has not been
+measured.
 
 ## Measured results
 
@@ -110,7 +120,11 @@ maximum-likelihood fit of the waterfall (`dv/model/fer.py`). It was not
 rerun after the tracking and decision-buffer changes, which do not touch
 the decoder arithmetic.
 
-@@COV@@
+`make coverage` has not run over a full `make test` of this release. The
+unit-level figures in the verification chapter (98.3% of lines and 98.2% of
+branches over the units measured) were taken before the last unit changes,
+without rtl/dec and rtl/top, so the 90% limits and the cover points are not
+confirmed for the release.
 
 ### Synthesis
 
@@ -166,7 +180,13 @@ synthesis timing above. `make pnr-report` prints cells, area,
 utilization, setup and hold slack at both corners, unrouted nets and DRC
 count of each layout.
 
-@@PNR@@
+The finished layouts are listed below (`make pnr LAYOUT=<name>`, then
+`make pnr-report`). Slack is in picoseconds.
+
+| Layout | Cells | Area (µm²) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | Unrouted | DRC |
+|---|---|---|---|---|---|---|---|---|---|
+| cpd_seq | 1,887 | 248 | 0.49 | +1,419.9 | +5.3 | +1,634.4 | +23.1 | 0 | 0 |
+| cpd_chest | 9,139 | 1,139 | 0.40 | +1,369.5 | +24.1 | +2,172.4 | +28.7 | 0 | 0 |
 
 ### Netlist checks
 
@@ -194,8 +214,9 @@ release.
 - The whole cpd_top does not synthesize within the machine's 24 GiB, and
   cpd_inner at full size ran out of memory in technology mapping, so paths
   between units and across the 16 inner engines are not timed.
-- Layout is incomplete. Only cpd_seq has a finished layout (`make pnr`).
-  @@PNRISSUE@@ The count-buffer bank
+- Layout is incomplete. Only cpd_seq and cpd_chest have finished layouts
+  (`make pnr`). The cpd_ctl layout was still in detailed routing at the end
+  of the session. The count-buffer bank
   (`cpd_pnr_cw_bank`) fails clock tree synthesis: 361 port-to-register hold
   paths reach -172 ps, because the clock tree is balanced to the macro clock
   pins and its delay is far above the 50 ps minimum input delay, and hold
@@ -234,7 +255,10 @@ release.
 - Line and branch coverage come from the unit testbenches. The top-level
   simulators carry only the cover points, because line counters on every
   instance made a top-level build take over an hour of CPU time.
-@@COVISSUE@@
+- `make coverage` has not run over a full `make test` of this release, and
+  a full `.ci/run` has not completed (see Testing). Cover points that no
+  scenario is meant to hit yet are soft reset in the search and sync states,
+  which need acquisition, and in the decoder's CRC and result phases.
 - The acquisition chapter leaves four timings open (the fold start after an
   enable write, the start of the watch fold, the new fold after the NCO
   stops in the sync, and whether the frame pulse resets the lock average).
