@@ -89,12 +89,16 @@ machine shared with two layouts and other simulator builds passed lint and
 73 unit-level targets, then reached the 30-minute test time-out in the
 first top-level targets while their simulators were still compiling under
 that load, and was stopped. In that run test-outer and test-dec also
-stopped on outer-engine assertions that fired before the first clock edge;
-those assertions were corrected afterwards and test-outer passes. The
+stopped on outer-engine assertions that fired before the first clock edge.
+Those assertions were corrected afterwards and test-outer passes. The
 previous release's run took 35 minutes on 8 cores with 24 top-level
 scenarios, and this release has 63. The aim of about 30 minutes on 8 cores
 is therefore not shown to be met, and the time on 2 cores has not been
-measured.
+measured. On the final state, the top-level scenarios m16-forced,
+slot-order-limit, acq-ppm-plus50, acq-truncated-no-gap, regs-default and
+srst-first-beat passed from random initial state on a default-build
+simulator with the same flags less the cover-point counters, and
+test-outer passed.
 
 ## Measured results
 
@@ -187,6 +191,7 @@ The finished layouts are listed below (`make pnr LAYOUT=<name>`, then
 |---|---|---|---|---|---|---|---|---|---|
 | cpd_seq | 1,887 | 248 | 0.49 | +1,419.9 | +5.3 | +1,634.4 | +23.1 | 0 | 0 |
 | cpd_chest | 9,139 | 1,139 | 0.40 | +1,369.5 | +24.1 | +2,172.4 | +28.7 | 0 | 0 |
+| cpd_ctl | 13,014 | 1,756 | 0.43 | +1,322.9 | +24.1 | +1,638.1 | +23.5 | 0 | 0 |
 
 ### Netlist checks
 
@@ -220,9 +225,8 @@ release.
 - The whole cpd_top does not synthesize within the machine's 24 GiB, and
   cpd_inner at full size ran out of memory in technology mapping, so paths
   between units and across the 16 inner engines are not timed.
-- Layout is incomplete. Only cpd_seq and cpd_chest have finished layouts
-  (`make pnr`). The cpd_ctl layout was still in detailed routing at the end
-  of the session. The count-buffer bank
+- Layout is incomplete. Only cpd_seq, cpd_chest and cpd_ctl have finished
+  layouts (`make pnr`). The count-buffer bank
   (`cpd_pnr_cw_bank`) fails clock tree synthesis: 361 port-to-register hold
   paths reach -172 ps, because the clock tree is balanced to the macro clock
   pins and its delay is far above the 50 ps minimum input delay, and hold
