@@ -15,7 +15,10 @@ TOP          := cpd_top
 TOP_FLIST    := rtl/cpd_top.f
 LINT_WAIVERS := rtl/lint/cpd_lint.vlt
 ELAB_WAIVERS := rtl/lint/elab_waivers.txt
-TEST_TIMEOUT ?= 1800
+# Wall-clock guard of one target. The first top-level target of each build
+# also compiles its simulator, which took over 30 minutes on a loaded
+# machine. Hangs are caught earlier by each testbench's cycle watchdog.
+TEST_TIMEOUT ?= 3600
 
 # -----------------------------------------------------------------------------
 # Shipped builds
