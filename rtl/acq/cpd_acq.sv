@@ -159,6 +159,7 @@ module cpd_acq
   // Signal of the first epoch, for the sync floor
   logic [SUM4_W-1:0] base_signal_r;
   logic [SUM4_W-1:0] peak_signal;
+  logic [SUM4_W-1:0] peak_added;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart_r) begin
@@ -170,15 +171,12 @@ module cpd_acq
 
   // Signal of the second epoch at the last preset, the burst signal G
   logic [SUM4_W-1:0] burst_signal_r;
-  logic [SUM4_W-1:0] added;
-
-  assign added = (peak_signal > base_signal_r) ? peak_signal - base_signal_r : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       burst_signal_r <= '0;
     end else if (preset_r) begin
-      burst_signal_r <= added;
+      burst_signal_r <= peak_added;
     end
   end
 
@@ -261,6 +259,7 @@ module cpd_acq
       .o_detect      (peak_detect),
       .o_total       (peak_total),
       .o_signal      (peak_signal),
+      .o_added       (peak_added),
       .o_sync_thr    (sync_thr)
   );
 

@@ -29,6 +29,7 @@ module cpd_acq_peak
     output logic                             o_detect,
     output logic [   TOTAL_W-1:0]            o_total,
     output logic [    SUM4_W-1:0]            o_signal,
+    output logic [    SUM4_W-1:0]            o_added,
     output logic [SYNC_THR_W-1:0]            o_sync_thr
 );
 
@@ -308,6 +309,7 @@ module cpd_acq_peak
   assign o_total        = total_r3;
   assign o_sync_thr     = sync_thr_r;
   assign o_signal       = signal_r;
+  assign o_added        = added;
 
   // ---------------------------------------------------------------------------
   // Assertions
