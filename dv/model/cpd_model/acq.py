@@ -2,12 +2,15 @@
 # acq.py : preamble fold, sync search and the live receive path
 # =============================================================================
 
+import copy
+import hashlib
 from dataclasses import dataclass
 
 import numpy as np
 
 from . import code
 from . import photon
+from . import regs
 from . import rx
 from . import top
 
@@ -44,6 +47,8 @@ REG_ACQ_DETECT = 0x040
 REG_ACQ_SYNC   = 0x044
 ENABLE_CYCLE   = 100
 STATE_SEARCH   = 1
+STATE_SYNC     = 5
+STATE_MARGIN   = 150
 FRAME_LOW      = 9.25
 FRAME_HIGH     = 19.75
 RUN_ON         = 6000
@@ -59,6 +64,13 @@ FOLD_AFTER_WRITE = 1 + top.SRST_CYCLES + 1
 # field of cpd_track reads Payload. That cycle is taken to be the first
 # window whose tick-0 position lies in payload symbol 0.
 FIELD_DELAY = 0
+
+# A frame that ends before its payload (a sync miss, a header error, a loss of
+# signal in Sync) restarts the fold once the field of cpd_track reads None,
+# an open number of cycles after the end. The model restarts it in the window
+# after the frame ends, and a case can ask for the same records from later
+# restarts (restart_spread).
+RESTART_DELAY = 0
 
 
 @dataclass
@@ -291,6 +303,116 @@ def marker_offset(stream, cycle):
     return min((slot - (first + marker) for first in stream.burst_first), key=abs)
 
 
+def marker_burst(stream, cycle):
+    """Number of the burst whose marker symbol 31 lies nearest to a cycle start."""
+    slot = float(photon.slot_phase(stream, [cycle])[0])
+    marker = (code.PREAMBLE_SYMS + 31) * code.FRAME_SLOTS
+    return min(range(len(stream.burst_first)),
+               key=lambda number: abs(slot - (stream.burst_first[number] + marker)))
+
+
+@dataclass
+class Followed:
+    frames:        list
+    controller:    object
+    syncs:         int
+    misses:        int
+    news:          int
+    last_activity: int
+    states:        list
+
+
+def follow(scenario, stream, events, specs, settings, fold_start, limit, restart_delay, log):
+    """Fold, presets, sync searches and frames of one epoch, in time order.
+
+    restart_delay is added to every fold start that follows a frame ended
+    before its payload, whose latency from the end is not fixed at the ports.
+    states collects (cycle, STATUS.STATE) pairs that a host read must see.
+    """
+    accepted = events.accepted()
+    fold = Fold(events.cycles[accepted], events.ticks[accepted])
+    controller = top.Controller(scenario, specs)
+    runner = rx.FrameRunner(events, scenario.loop, controller)
+    last_activity = 0
+    frames = []
+    states = []
+    watching = None
+    syncs = misses = news = 0
+    while True:
+        watch_end = watching.stop_cycle if watching is not None else None
+        burst_signal = 0
+        if watching is not None:
+            burst_signal = max(watching.preset.signal - watching.preset.first_signal, 0)
+        preset = fold.run(fold_start, limit, settings, watch_end, burst_signal)
+        if preset is None:
+            break
+        preset.new = watch_end is not None and watch_end >= preset.window
+        log.append(
+            f"preset window {preset.window} hyp {preset.hyp} bin {preset.bin} rate"
+            f" {preset.rate:08x} phase {preset.phase:08x} S {preset.signal} S1"
+            f" {preset.first_signal} B {preset.background} Y {preset.threshold}"
+            f" new {int(preset.new)} fold {preset.fold_start}")
+        if states and states[-1][1] == STATE_SEARCH and states[-1][0] + STATE_MARGIN > \
+                preset.window:
+            states.pop()
+
+        # a new preamble ends the running payload at the preset
+        if preset.new:
+            news += 1
+            old = frames[-1]
+            replay = rx.FrameRunner(events, scenario.loop, _Replay(controller, old.mode))
+            cut = replay.run(old.start, old.preset.rate, old.preset.phase, preset.window,
+                             rx.STOP_START, sync=SyncSearch(old.preset, settings))
+            cut.preset = old.preset
+            frames[-1] = cut
+            log.append(f"burst {len(frames) - 1}: stop start at cycle"
+                       f" {cut.stop_cycle}, {len(cut.symbols)} symbols")
+
+        controller.begin(len(frames))
+        sync = SyncSearch(preset, settings)
+        frame = runner.run(preset.window, preset.rate, preset.phase, limit, rx.STOP_DATA_END,
+                           sync=sync)
+        frame.preset = preset
+        watching = None
+        last_activity = max(last_activity, frame.stop_cycle)
+        # A miss ends the frame in window v+2 and the fold starts in v+3. A
+        # loss of signal in Sync restarts the fold in the window after the
+        # frame ends in the same way.
+        if frame.frame_cycle < 0:
+            misses += int(frame.stop == rx.STOP_SYNC_MISS)
+            log.append(f"no sync after the preset: stop {frame.stop} at cycle"
+                       f" {frame.stop_cycle}, best match {max(sync.matches or [0])}")
+            if frame.stop_cycle > preset.window + 2 * STATE_MARGIN:
+                states.append((preset.window + STATE_MARGIN, STATE_SYNC))
+            states.append((frame.stop_cycle + STATE_MARGIN, STATE_SEARCH))
+            fold_start = frame.stop_cycle + 1 + restart_delay
+            continue
+        syncs += 1
+        frames.append(frame)
+        log.append(
+            f"burst {len(frames) - 1}: frame pulse at cycle {frame.frame_cycle}, slot"
+            f" {marker_offset(stream, frame.frame_cycle):.2f} of marker symbol 31, match"
+            f" {sync.matches[-1]} after {len(sync.matches)} symbols; stop {frame.stop} at"
+            f" cycle {frame.stop_cycle}, {len(frame.symbols)} symbols")
+        if frame.payload_cycle >= 0:
+            fold_start = frame.payload_cycle + FIELD_DELAY + 1
+            watching = frame
+        else:
+            states.append((frame.stop_cycle + STATE_MARGIN, STATE_SEARCH))
+            fold_start = frame.stop_cycle + 1 + restart_delay
+    return Followed(frames, controller, syncs, misses, news, last_activity, states)
+
+
+def outcome(followed):
+    """What the records and counters depend on, for comparing two runs."""
+    digest = hashlib.sha256()
+    for frame in followed.frames:
+        digest.update(f"{frame.stop} {frame.mode} {len(frame.symbols)};".encode())
+        for symbol in frame.symbols:
+            digest.update(symbol.counts.astype(np.int64).tobytes())
+    return (followed.syncs, followed.misses, followed.news, digest.hexdigest())
+
+
 def run_live_epoch(scenario, epoch, specs):
     """Events, fold, presets, frames and records of one epoch through acquisition."""
     settings = settings_of(scenario.case)
@@ -321,97 +443,61 @@ def run_live_epoch(scenario, epoch, specs):
                         f" the front end, {stream.total_cycles} cycles, fold from {fold_start}")
     scenario.epoch_holds = []
 
-    # fold, sync and frames
-    accepted = events.accepted()
-    fold = Fold(events.cycles[accepted], events.ticks[accepted])
-    controller = top.Controller(scenario, specs)
-    runner = rx.FrameRunner(events, scenario.loop, controller)
+    # Only bursts with their marker and header intact give a frame. The
+    # others must end in a sync miss or a loss of signal in Sync.
+    framed = [number for number, spec in enumerate(specs) if spec.framed()]
+    followed_specs = [specs[number] for number in framed]
+    followed_sent = [sent[number] for number in framed]
+    view = copy.copy(stream)
+    view.burst_first = [stream.burst_first[number] for number in framed]
+
     # The block keeps searching after the last event, so presets and sync
     # searches are followed past the end of the stream.
     limit = stream.total_cycles + RUN_ON
-    last_activity = 0
-    frames = []
-    watching = None
-    syncs = misses = news = 0
-    while True:
-        watch_end = watching.stop_cycle if watching is not None else None
-        burst_signal = 0
-        if watching is not None:
-            burst_signal = max(watching.preset.signal - watching.preset.first_signal, 0)
-        preset = fold.run(fold_start, limit, settings, watch_end, burst_signal)
-        if preset is None:
-            break
-        preset.new = watch_end is not None and watch_end >= preset.window
-        scenario.log.append(
-            f"preset window {preset.window} hyp {preset.hyp} bin {preset.bin} rate"
-            f" {preset.rate:08x} phase {preset.phase:08x} S {preset.signal} S1"
-            f" {preset.first_signal} B {preset.background} Y {preset.threshold}"
-            f" new {int(preset.new)} fold {preset.fold_start}")
+    result = follow(scenario, stream, events, followed_specs, settings, fold_start, limit,
+                    RESTART_DELAY, scenario.log)
+    for delay in scenario.case.get("restart_spread", []):
+        other = follow(scenario, stream, events, followed_specs, settings, fold_start, limit,
+                       RESTART_DELAY + delay, [])
+        if outcome(other) != outcome(result):
+            raise SystemExit(f"{scenario.name}: the records depend on the fold restart after a"
+                             f" frame end, which differs {delay} windows later")
+    frames = result.frames
+    controller = result.controller
 
-        # a new preamble ends the running payload at the preset
-        if preset.new:
-            news += 1
-            old = frames[-1]
-            replay = rx.FrameRunner(events, scenario.loop, _Replay(controller, old.mode))
-            cut = replay.run(old.start, old.preset.rate, old.preset.phase, preset.window,
-                             rx.STOP_START, sync=SyncSearch(old.preset, settings))
-            cut.preset = old.preset
-            frames[-1] = cut
-            scenario.log.append(f"burst {len(frames) - 1}: stop start at cycle"
-                                f" {cut.stop_cycle}, {len(cut.symbols)} symbols")
-
-        controller.begin(len(frames))
-        sync = SyncSearch(preset, settings)
-        frame = runner.run(preset.window, preset.rate, preset.phase, limit, rx.STOP_DATA_END,
-                           sync=sync)
-        frame.preset = preset
-        watching = None
-        last_activity = max(last_activity, frame.stop_cycle)
-        # A miss ends the frame in window v+2 and the fold starts in v+3. A
-        # loss of signal in Sync restarts the fold in the window after the
-        # frame ends in the same way.
-        if frame.frame_cycle < 0:
-            misses += int(frame.stop == rx.STOP_SYNC_MISS)
-            scenario.log.append(f"no sync after the preset: stop {frame.stop} at cycle"
-                                f" {frame.stop_cycle}, best match {max(sync.matches or [0])}")
-            fold_start = frame.stop_cycle + 1
-            continue
-        syncs += 1
-        frames.append(frame)
-        scenario.log.append(
-            f"burst {len(frames) - 1}: frame pulse at cycle {frame.frame_cycle}, slot"
-            f" {marker_offset(stream, frame.frame_cycle):.2f} of marker symbol 31, match"
-            f" {sync.matches[-1]} after {len(sync.matches)} symbols; stop {frame.stop} at"
-            f" cycle {frame.stop_cycle}, {len(frame.symbols)} symbols")
-        if frame.payload_cycle >= 0:
-            fold_start = frame.payload_cycle + FIELD_DELAY + 1
-            watching = frame
-        else:
-            fold_start = frame.stop_cycle + 1
-
-    if len(frames) != len(sent):
+    if len(frames) != len(framed):
         raise SystemExit(f"{scenario.name}: the model follows {len(frames)} bursts of"
-                         f" {len(sent)} sent")
-    for number, frame in enumerate(frames):
+                         f" {len(framed)} that carry a marker and a header")
+    for number, frame in zip(framed, frames):
         offset = marker_offset(stream, frame.frame_cycle)
-        if not FRAME_LOW <= offset <= FRAME_HIGH:
-            raise SystemExit(f"{scenario.name}: frame pulse {number} lies at slot"
-                             f" {offset:.2f} of marker symbol 31, not in 10 to 19")
+        nearest = marker_burst(stream, frame.frame_cycle)
+        if nearest != number or not FRAME_LOW <= offset <= FRAME_HIGH:
+            raise SystemExit(f"{scenario.name}: frame pulse of burst {number} lies at slot"
+                             f" {offset:.2f} of marker symbol 31 of burst {nearest},"
+                             f" not in 10 to 19")
 
     wanted = scenario.case.get("new_preambles")
-    if wanted is not None and news != wanted:
-        raise SystemExit(f"{scenario.name}: the model finds {news} new preambles during a"
-                         f" payload, the scenario needs {wanted}")
+    if wanted is not None and result.news != wanted:
+        raise SystemExit(f"{scenario.name}: the model finds {result.news} new preambles during"
+                         f" a payload, the scenario needs {wanted}")
+    wanted = scenario.case.get("sync_misses")
+    if wanted is not None and result.misses != wanted:
+        raise SystemExit(f"{scenario.name}: the model finds {result.misses} sync misses, the"
+                         f" scenario needs {wanted}")
 
-    expected, truth, stats = scenario.assemble(epoch, specs, sent, stream, frames, controller)
+    expected, truth, stats = scenario.assemble(epoch, followed_specs, followed_sent, view,
+                                               frames, controller)
     stats["events"] = int(stream.cycles.size)
     stats["win_errors"] = int(bad.sum()) if bad is not None else 0
     stats["bursts"] = len(controller.burst_nums)
-    stats["syncs"] = syncs
-    stats["misses"] = misses
-    stats["new"] = news
+    stats["syncs"] = result.syncs
+    stats["misses"] = result.misses
+    stats["new"] = result.news
+    stats["states"] = result.states
+    stats.update(records=expected, headers=controller.headers, specs=followed_specs,
+                 event_cycles=stream.cycles, bad_windows=bad)
     last_event = int(stream.cycles[-1]) if stream.cycles.size else 0
-    stats["settle"] = max(0, last_activity - last_event) + SETTLE
+    stats["settle"] = max(0, result.last_activity - last_event) + SETTLE
     commands = live_commands(scenario, epoch, settings, stats)
     return stream, frames, expected, commands, truth
 
@@ -436,8 +522,13 @@ def live_commands(scenario, epoch, settings, stats):
         ctrl |= top.CTRL_ES_EN
     cmds += ["# enable acquisition, with a soft reset that fixes the fold start",
              f"at {case.get('enable_cycle', ENABLE_CYCLE)}",
-             f"wr {top.REG_CTRL:03x} {ctrl | top.CTRL_SRST:08x} 0",
-             "# drain", f"wait_events {case.get('drain_cycles', 400000)}",
+             f"wr {top.REG_CTRL:03x} {ctrl | top.CTRL_SRST:08x} 0"]
+    states = stats["states"] if case.get("state_reads") else []
+    if states:
+        cmds.append("# burst state after the presets that give no frame, and after header errors")
+    for cycle, state in states:
+        cmds += [f"at {cycle}", f"rd {top.REG_STATUS:03x} {state:08x} 00000007 0"]
+    cmds += ["# drain", f"wait_events {case.get('drain_cycles', 400000)}",
              f"wait {stats['settle']}",
              f"wait_done {case.get('drain_cycles', 400000)}", "wait 2000",
              f"rd {top.REG_STATUS:03x} {STATE_SEARCH:08x} 00000007 0"]
@@ -450,6 +541,9 @@ def live_commands(scenario, epoch, settings, stats):
         checked["WIN_ERRORS"] = stats["win_errors"]
     for name, value in checked.items():
         cmds.append(f"rd {top.counter(name):03x} {value:08x} ffffffff 0")
+    if case.get("counters"):
+        extra, _ = regs.counter_commands(scenario, epoch, stats, checked)
+        cmds += extra
     for name in ("CW_DECODED", "CRC_PASSED", "DEC_BUSY"):
         cmds.append(f"show {name} {top.counter(name):03x}")
     return cmds

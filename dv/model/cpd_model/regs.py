@@ -315,9 +315,9 @@ def clear_commands(values):
 def counter_values(scenario, epoch, stats):
     """Expected counter values at the end of an epoch.
 
-    DEC_BUSY has no exact definition, so it is returned as a range. The
-    header counters count headers as decoded, so they are left out where
-    a burst runs in forced mode.
+    DEC_BUSY is left out and checked against busy_bounds. The header
+    counters count headers as decoded, so they are left out where a burst
+    runs in forced mode.
     """
     out = stats["records"]
     values = {}
@@ -335,8 +335,8 @@ def counter_values(scenario, epoch, stats):
     values["WIN_ERRORS"] = int(np.count_nonzero(quiet & bad))
 
     values["BURSTS"] = stats["bursts"]
-    values["SYNCS"] = 0
-    values["SYNC_MISSES"] = 0
+    values["SYNCS"] = stats.get("syncs", 0)
+    values["SYNC_MISSES"] = stats.get("misses", 0)
     headers = stats["headers"]
     forced = any(scenario.forced_mode_of(spec) is not None for spec in stats["specs"])
     if not forced:
@@ -367,10 +367,53 @@ def counter_commands(scenario, epoch, stats, checked):
             cmds.append(rd(counter(name), value))
     cmds.append(rd(ERROR, 0x2 if values["REC_OVERFLOW"] else 0, 0x2))
     decoded = values["CW_DECODED"]
-    cmds.append(f"rdr {counter('DEC_BUSY'):03x} {1 if decoded else 0} {0x7FFFFFFF}")
+    low, high = (1 if decoded else 0), BUSY_UNBOUNDED
+    if scenario.case.get("busy_bounds"):
+        low, high = busy_bounds(scenario, stats["records"])
+    cmds.append(f"rdr {counter('DEC_BUSY'):03x} {low} {high}")
     cmds.append(rd(BURST_NUM, max(stats["bursts"] - 1, 0) + scenario.case.get(
         "first_burst_num", 0), 0xFFFF))
     return cmds, values
+
+
+# -----------------------------------------------------------------------------
+# Decoder busy cycles
+# -----------------------------------------------------------------------------
+#                   M = 16   32   64   128
+INNER_WINDOWS    = (9,      7,   6,   5)
+#                   1/3  1/2  2/3
+OUTER_WINDOWS    = (11,  17,  22)
+WINDOW_STEPS     = 32
+LATENCY_M16      = 10500
+BUSY_UNBOUNDED   = 0x7FFFFFFF
+
+
+def iteration_cycles(m_code, rate_code):
+    """Window slots of one inner and one outer phase, at their step times."""
+    inner = (INNER_WINDOWS[m_code] + 1) * WINDOW_STEPS * code.m_of(m_code) // 16
+    outer = (OUTER_WINDOWS[rate_code] + 1) * WINDOW_STEPS
+    return inner + outer
+
+
+def busy_bounds(scenario, out):
+    """Range of CNT_DEC_BUSY after the records of an epoch.
+
+    The phase lengths give the lower bound, which leaves out the pipeline
+    and drain cycles that the specification does not fix. The sequencer
+    holds one codeword at a time, from after its last slot until its final
+    CRC pass starts, which is before its last output beat. So at M=16 with
+    the output always ready, every hold is within the 10,500-cycle latency
+    bound, and that sum is the upper bound. Elsewhere no upper bound is
+    given.
+    """
+    words = [r for r in out if r.rec_type == records.REC_CODEWORD]
+    low = sum(r.iterations * iteration_cycles(r.m_code, r.rate_code) for r in words)
+    stalls = ("ready", "hold", "hold_after_beats", "soft_reset", "hard_reset")
+    steady = scenario.ready == 1000 and not scenario.holds and \
+        not any(a.get("op") in stalls for a in scenario.actions) and \
+        all(r.m_code == 0 for r in words)
+    high = LATENCY_M16 * len(words) if steady else BUSY_UNBOUNDED
+    return low, high
 
 
 # -----------------------------------------------------------------------------

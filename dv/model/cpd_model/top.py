@@ -82,6 +82,13 @@ class BurstSpec:
     epoch:       int = 0
     rate_word:   int = None
     arm_lead:    int = 0
+    marker_slot: int = None
+    symbols:     int = None
+
+    def framed(self):
+        """The burst carries its marker and header intact, so it can be followed."""
+        whole = code.PREAMBLE_SYMS + code.SYNC_SYMS + rx.HEADER_SYMS
+        return self.marker_slot is None and (self.symbols is None or self.symbols >= whole)
 
 
 class Scenario:
@@ -138,10 +145,17 @@ class Scenario:
                 header[position] ^= 1
             pulses, lengths = code.burst_symbols(spec.m_code, spec.rate_code, values,
                                                  header_word=header)
+
+            # damaged or missing sync marker, and a burst cut in its frame fields
+            if spec.marker_slot is not None:
+                marker = slice(code.PREAMBLE_SYMS, code.PREAMBLE_SYMS + code.SYNC_SYMS)
+                pulses[marker] = spec.marker_slot
             if spec.sent >= 0 and spec.sent != full:
                 per = code.symbols_per_cw(spec.m_code)
                 keep = len(pulses) - len(values[-1]) + int((spec.sent - full) * per)
                 pulses, lengths = pulses[:keep], lengths[:keep]
+            if spec.symbols is not None:
+                pulses, lengths = pulses[:spec.symbols], lengths[:spec.symbols]
             burst = photon.Burst(sym_slots=lengths, pulse=pulses, gap_before=spec.gap_slots)
             sent.append((spec, burst, users))
         return sent
