@@ -140,3 +140,20 @@ TESTS         += $(addprefix test-top-,$(TOP_COV_SCENARIOS))
 .PHONY: $(addprefix test-top-,$(TOP_COV_SCENARIOS))
 
 $(foreach name,$(TOP_COV_SCENARIOS),$(eval $(call top_scenario,$(name))))
+
+# -----------------------------------------------------------------------------
+# Live acquisition with header errors, sync misses and loss of signal
+# -----------------------------------------------------------------------------
+# A corrected header and two headers in error, a damaged marker that runs the
+# sync search to its end, and a preamble with no marker that ends in loss of
+# signal in Sync, each followed by a good burst. The links have no background,
+# so that the records do not depend on when the fold restarts after a frame
+# that ends before its payload.
+TOP_LIVE_SCENARIOS := live-header-errors live-sync-miss live-los-sync
+
+TOP_SCENARIOS += $(TOP_LIVE_SCENARIOS)
+TESTS         += $(addprefix test-top-,$(TOP_LIVE_SCENARIOS))
+
+.PHONY: $(addprefix test-top-,$(TOP_LIVE_SCENARIOS))
+
+$(foreach name,$(TOP_LIVE_SCENARIOS),$(eval $(call top_scenario,$(name))))
