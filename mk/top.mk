@@ -148,9 +148,10 @@ $(foreach name,$(TOP_COV_SCENARIOS),$(eval $(call top_scenario,$(name))))
 # sync search to its end, and a preamble with no marker that ends in loss of
 # signal in Sync, each followed by a good burst. These links have no
 # background, so that the records do not depend on when the fold restarts
-# after a frame that ends before its payload. live-sync-miss-background has
-# background and ends with its sync miss.
-TOP_LIVE_SCENARIOS := live-header-errors live-sync-miss live-sync-miss-background live-los-sync
+# after a frame that ends before its payload. The two -background scenarios
+# have background and end with their header error or sync miss.
+TOP_LIVE_SCENARIOS := live-header-errors live-header-errors-background live-sync-miss \
+                      live-sync-miss-background live-los-sync
 
 TOP_SCENARIOS += $(TOP_LIVE_SCENARIOS)
 TESTS         += $(addprefix test-top-,$(TOP_LIVE_SCENARIOS))
