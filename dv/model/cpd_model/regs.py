@@ -315,9 +315,9 @@ def clear_commands(values):
 def counter_values(scenario, epoch, stats):
     """Expected counter values at the end of an epoch.
 
-    DEC_BUSY is left out and checked against busy_bounds. The header
-    counters count headers as decoded, so they are left out where a burst
-    runs in forced mode.
+    DEC_BUSY is left out, because only a range of it is known (busy_bounds).
+    The header counters count headers as decoded, so they are left out where
+    a burst runs in forced mode.
     """
     out = stats["records"]
     values = {}
