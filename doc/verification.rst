@@ -46,6 +46,16 @@ initial-state seeds 11 and 23, logs every accepted output beat, and requires
 both logs to match beat for beat. An output that depends on the power-up
 contents of a flop or RAM shows up there as a difference.
 
+The target test-dec-seeds runs the sequencer and decision-buffer bench of
+test-dec again from the seeds 11, 777 and 4242, and each run must pass. The
+random initial state covers testbench variables as well: a signal that one
+process waits on and another drives is given its starting value where it is
+declared, because an assignment in an initial block may run after the
+waiting process has already read the random value. tb_dec once left its
+reset undeclared that way. From a seed that powered the reset up at 1, its
+descriptor source passed ``wait (i_rst_n)`` at time 0, before the case list
+was read, and sent no descriptor.
+
 A synchronous reset defines the flops only from the first clock edge on.
 The top-level and count-buffer testbenches therefore hold assertions off
 until that first edge has passed, and every later cycle is checked.

@@ -45,18 +45,46 @@ test-outer: outer-cases
 OUTER_DEC_CASES := m16r13_easy m16r12_first m16r23_hard m16r13_hard m16r12_easy m16r23_first \
                    m16r12_limit3 m16r23_easy
 
+OUTER_DEC_ARGS  = +cases=$(subst $(eval) ,$(comma),$(addprefix $(OUTER_BUILD)/cases/,$(OUTER_DEC_CASES)))
+
+# Both targets below share this build; make test runs them in turn
+define outer_dec_build
+	@mkdir -p $(OUTER_BUILD)/tb_dec
+	$(VERILATOR) $(OUTER_VFLAGS) --top-module tb_dec --Mdir $(OUTER_BUILD)/tb_dec \
+	  $(OUTER_RTL) dv/unit/dec/tb_dec.sv -o tb_dec
+endef
+
 TESTS += test-dec
 
 .PHONY: test-dec
 
 test-dec: outer-cases
-	@mkdir -p $(OUTER_BUILD)/tb_dec
-	$(VERILATOR) $(OUTER_VFLAGS) --top-module tb_dec --Mdir $(OUTER_BUILD)/tb_dec \
-	  $(OUTER_RTL) dv/unit/dec/tb_dec.sv -o tb_dec
-	$(SIM_RUN) $(OUTER_BUILD)/tb_dec/tb_dec \
-	  +cases=$(subst $(eval) ,$(comma),$(addprefix $(OUTER_BUILD)/cases/,$(OUTER_DEC_CASES))) \
+	$(outer_dec_build)
+	$(SIM_RUN) $(OUTER_BUILD)/tb_dec/tb_dec $(OUTER_DEC_ARGS) \
 	  > $(OUTER_BUILD)/tb_dec.log 2>&1; grep -E "^(INFO|PASS|FAIL|ERROR)" $(OUTER_BUILD)/tb_dec.log
 	@grep -q "^PASS" $(OUTER_BUILD)/tb_dec.log
+
+# -----------------------------------------------------------------------------
+# The same run from further initial-state seeds
+# -----------------------------------------------------------------------------
+# Every flop, RAM and testbench variable starts from the seed's random value,
+# so each seed must pass. The three seeds give the reset of the testbench a
+# power-up value of 1, from which the bench once sent no descriptor.
+OUTER_DEC_SEEDS := 11 777 4242
+
+TESTS += test-dec-seeds
+
+.PHONY: test-dec-seeds
+
+test-dec-seeds: outer-cases
+	$(outer_dec_build)
+	@fail=0; for seed in $(OUTER_DEC_SEEDS); do \
+	  SIM_SEED=$$seed $(SIM_RUN) $(OUTER_BUILD)/tb_dec/tb_dec $(OUTER_DEC_ARGS) \
+	    > $(OUTER_BUILD)/tb_dec_seed$$seed.log 2>&1; \
+	  echo "seed $$seed: $$(grep -E '^(PASS|FAIL)' $(OUTER_BUILD)/tb_dec_seed$$seed.log)"; \
+	  grep -E "^ERROR|%Fatal|%Error" $(OUTER_BUILD)/tb_dec_seed$$seed.log | head -5; \
+	  grep -q "^PASS" $(OUTER_BUILD)/tb_dec_seed$$seed.log || fail=1; \
+	done; exit $$fail
 
 # -----------------------------------------------------------------------------
 # Interleaver permutation at N = 60 and 120

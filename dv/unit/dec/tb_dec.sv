@@ -9,9 +9,13 @@ module tb_dec;
   localparam int INNER_CYCLES = 330;
   localparam int MAX_CW = 16;
 
+  // Reset is asserted from time 0, before any process runs. The descriptor
+  // source and the result sink wait on it, and a simulator that starts every
+  // variable from a random value (Verilator's --x-initial unique) would
+  // otherwise let them through at time 0, before the case list is read.
   logic i_clk;
-  logic i_rst_n;
-  logic srst;
+  logic i_rst_n = 1'b0;
+  logic srst = 1'b0;
 
   initial begin
     i_clk = 1'b0;
@@ -294,6 +298,9 @@ module tb_dec;
     iter_max   = 4'd8;
     taken      = 0;
     wait (i_rst_n);
+    if (case_dirs.size() == 0) begin
+      $fatal(1, "descriptor source started with no cases: reset was not asserted before it");
+    end
     for (int c = 0; c < case_dirs.size(); c++) begin
       @(negedge i_clk);
       desc_valid     = 1'b1;
@@ -475,6 +482,10 @@ module tb_dec;
         errors++;
       end
     join_any
+    if (taken != case_dirs.size()) begin
+      $display("ERROR: %0d of %0d descriptors taken", taken, case_dirs.size());
+      errors++;
+    end
     if (hb_frees != case_dirs.size()) begin
       $display("ERROR: %0d count buffer frees for %0d codewords", hb_frees, case_dirs.size());
       errors++;

@@ -216,12 +216,6 @@ release.
   of about 0.027 slot), and shortacq16 at seed 4 gives 0.039 slot (the loop
   moves by about 0.13 slot within 80 symbols of the preset, for a cause not
   found). These are the best figures.
-- test-dec stops with no decoded codeword from the initial-state seed its
-  name gives (954952101), and passes from zero state and from seed 5. The
-  flop or testbench variable whose power-up value decides this has not been
-  found, so a hang of the decoder from some power-up states is not ruled
-  out. The top-level scenarios, which run the same decoder from their own
-  seeds, were not all run on the final state.
 - The whole cpd_top does not synthesize within the machine's 24 GiB, and
   cpd_inner at full size ran out of memory in technology mapping, so paths
   between units and across the 16 inner engines are not timed.
