@@ -39,6 +39,7 @@ test-chest-accuracy:
 # Count buffers, both buffer sizes
 # -----------------------------------------------------------------------------
 CWBUF_RTL := rtl/pkg/cpd_pkg.sv rtl/common/cpd_ram_sp.sv $(shell cat rtl/chest/chest.f rtl/cwbuf/cwbuf.f)
+CWBUF_TB  := dv/tb/cpd_assert_holdoff.sv dv/unit/cwbuf/tb_cwbuf.sv
 
 TESTS += test-cwbuf test-cwbuf-64
 
@@ -51,7 +52,7 @@ test-cwbuf test-cwbuf-64:
 	@mkdir -p $(BUF_BUILD)/cwbuf$(MAX_M_TEST)
 	$(PYTHON) dv/unit/cwbuf/cwbuf_ref.py --max-m $(MAX_M_TEST) --out $(BUF_BUILD)/cwbuf$(MAX_M_TEST)
 	$(VERILATOR) $(BUF_VFLAGS) --top-module tb_cwbuf -GMAX_M=$(MAX_M_TEST) \
-	  --Mdir $(BUF_BUILD)/cwbuf$(MAX_M_TEST)/obj $(CWBUF_RTL) dv/unit/cwbuf/tb_cwbuf.sv -o tb_cwbuf \
+	  --Mdir $(BUF_BUILD)/cwbuf$(MAX_M_TEST)/obj $(CWBUF_RTL) $(CWBUF_TB) -o tb_cwbuf \
 	  > $(BUF_BUILD)/cwbuf$(MAX_M_TEST)/build.log 2>&1 || { cat $(BUF_BUILD)/cwbuf$(MAX_M_TEST)/build.log; exit 1; }
 	@fail=0; for c in $$(cat $(BUF_BUILD)/cwbuf$(MAX_M_TEST)/scenarios.txt); do \
 	  $(SIM_RUN) $(BUF_BUILD)/cwbuf$(MAX_M_TEST)/obj/tb_cwbuf +case=$(BUF_BUILD)/cwbuf$(MAX_M_TEST)/$$c \

@@ -104,3 +104,19 @@ formal-dbuf:
 	TMPDIR=/tmp sby -f -d $(OUTER_BUILD)/formal/dbuf_own dv/formal/cpd_dbuf_own.sby > /dev/null; \
 	  tail -1 $(OUTER_BUILD)/formal/dbuf_own/logfile.txt; \
 	  grep -q "DONE (PASS" $(OUTER_BUILD)/formal/dbuf_own/logfile.txt
+
+# -----------------------------------------------------------------------------
+# Sequencer alone: schedule, early stop and a soft reset in every phase
+# -----------------------------------------------------------------------------
+TESTS += test-seq
+
+.PHONY: test-seq
+
+test-seq:
+	@mkdir -p $(OUTER_BUILD)/tb_seq
+	$(VERILATOR) $(OUTER_VFLAGS) --top-module tb_seq --Mdir $(OUTER_BUILD)/tb_seq \
+	  rtl/pkg/cpd_pkg.sv rtl/dec/cpd_seq.sv dv/unit/dec/tb_seq.sv -o tb_seq \
+	  > $(OUTER_BUILD)/tb_seq/build.log 2>&1 || { cat $(OUTER_BUILD)/tb_seq/build.log; exit 1; }
+	$(SIM_RUN) $(OUTER_BUILD)/tb_seq/tb_seq > $(OUTER_BUILD)/tb_seq.log 2>&1; \
+	  grep -E "^(PASS|FAIL|ERROR|%Error)" $(OUTER_BUILD)/tb_seq.log | head -20
+	@grep -q "^PASS" $(OUTER_BUILD)/tb_seq.log

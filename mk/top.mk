@@ -5,16 +5,16 @@
 TOP_BUILD    := $(BUILD_DIR)/top
 TOP_CASES    := dv/tests/cases
 TOP_TB_FILES := dv/tb/cpd_fe_bfm.sv dv/tb/cpd_axil_master.sv dv/tb/cpd_axis_sink.sv \
-                dv/tb/cpd_scoreboard.sv dv/tb/cpd_cover.sv dv/tb/cpd_tb_top.sv
+                dv/tb/cpd_scoreboard.sv dv/tb/cpd_assert_holdoff.sv dv/tb/cpd_cover.sv \
+                dv/tb/cpd_tb_top.sv dv/tb/cpd_tb_top_lines.vlt
 # Verilator makes as many compile units as compile jobs by default, and gcc
 # takes far longer over three units of this size than over twelve smaller ones.
-# The top level carries cover points but no line counters. Line counters on
-# every instance of the 16 engines and 96 lane RAMs gave a coverage set-up
-# function of 10 MB of C++ and a build of over an hour of CPU time, so line
-# and branch figures come from the unit testbenches.
+# Line counters on every instance of the 16 engines and 96 lane RAMs gave a
+# coverage set-up function of 10 MB of C++ and a build of over an hour of CPU
+# time, so the control file limits them to the units with one instance.
 TOP_VFLAGS   := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint \
                 -Wno-style --top-module cpd_tb_top -CFLAGS -O2 -j $(SIM_JOBS) \
-                --output-groups 12 $(SIM_XFLAGS) --coverage-user
+                --output-groups 12 $(SIM_XFLAGS) --coverage-user --coverage-line
 TOP_MODEL    := PYTHONPATH=dv/model $(PYTHON) -m cpd_model.top
 
 # -----------------------------------------------------------------------------

@@ -72,6 +72,18 @@ def excluded(rules, kind, path, line):
     return any(kind == k and path == f and a <= line <= b for f, a, b, k, _ in rules)
 
 
+def design_units(root="rtl"):
+    """Folders of rtl/ that hold at least one module."""
+    units = set()
+    for path in glob.glob(os.path.join(root, "*", "*.sv")):
+        with open(path, encoding="utf-8", errors="replace") as handle:
+            if re.search(r"^\s*module\s", handle.read(), re.MULTILINE):
+                units.add(path.split(os.sep)[1])
+    if not units:
+        sys.exit(f"coverage: no module found under {root}/")
+    return sorted(units)
+
+
 # -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
@@ -131,13 +143,14 @@ def main():
             key = (path, number, point.get("n", ""), point.get("o", ""))
             branches[key] = max(branches.get(key, 0), count)
 
-    # Per unit, by the rtl/ folder of each file
+    # Per unit, by the rtl/ folder of each file. A folder that holds a module
+    # must have counters in some run, or its figures would silently be left out.
     units = sorted({k[0].split("/")[1] for k in list(lines) + list(branches)})
+    unmeasured = [u for u in design_units() if u not in units]
     for path, _, _, _, _ in rules:
         unit = path.split("/")[1]
-        if unit not in units:
-            print(f"coverage: exclusions leave no point of unit {unit}")
-            return 1
+        if unit not in units and unit not in unmeasured:
+            unmeasured.append(unit)
 
     def figure(table, unit=None):
         keys = [k for k in table if unit is None or k[0].split("/")[1] == unit]
@@ -153,6 +166,8 @@ def main():
     lh, lt, lp = figure(lines)
     bh, bt, bp = figure(branches)
     out.append(f"{'design':<10} {lh:>6}/{lt:<6} {lp:5.1f}% {bh:>6}/{bt:<6} {bp:5.1f}%")
+    for unit in sorted(unmeasured):
+        out.append(f"{unit:<10} not measured, no run carries its counters")
     out.append("")
 
     # Cover points of the test plan live in dv/, those of the RTL are listed
@@ -187,6 +202,9 @@ def main():
         status = 1
     if bp < args.min_branch:
         print(f"coverage: branches {bp:.1f}% below {args.min_branch:.0f}%")
+        status = 1
+    if unmeasured:
+        print(f"coverage: units not measured: {' '.join(sorted(unmeasured))}")
         status = 1
     if not plan:
         print("coverage: no cover point of the test plan in the data")

@@ -33,6 +33,8 @@ module cpd_cover
   logic                            abandon;
   logic                            ends_early;
   logic         [             3:0] seq_state;
+  logic                            seq_fin_pend;
+  logic                            seq_res_valid;
   logic         [             3:0] nco_done;
   logic                            lock;
 
@@ -59,21 +61,15 @@ module cpd_cover
   assign abandon       = cpd_tb_top.u_dut.u_ctl.u_burst.abandon;
   assign ends_early    = cpd_tb_top.u_dut.u_ctl.u_burst.ends_early;
   assign seq_state     = cpd_tb_top.u_dut.u_seq.state_r;
+  assign seq_fin_pend  = cpd_tb_top.u_dut.u_seq.fin_pend_r;
+  assign seq_res_valid = cpd_tb_top.u_dut.u_seq.o_res_valid;
   assign nco_done      = cpd_tb_top.u_dut.nco_done;
   assign lock          = cpd_tb_top.u_dut.lock;
 
   // ---------------------------------------------------------------------------
   // Power-up state
   // ---------------------------------------------------------------------------
-  // Assertions are held off until the first clock edge has passed. Flops
-  // cleared by the synchronous reset hold power-up values up to that edge,
-  // and the RAM address checks would sample them there.
-  initial begin
-    $assertoff;
-    @(posedge clk);
-    @(negedge clk);
-    $asserton;
-  end
+  cpd_assert_holdoff u_holdoff (.i_clk(clk));
 
   // ---------------------------------------------------------------------------
   // Output beat log
@@ -270,10 +266,13 @@ module cpd_cover
   cover property (@(posedge clk) srst_start && seq_state inside {4'd1, 4'd2});
   cp_srst_dec_outer :
   cover property (@(posedge clk) srst_start && seq_state inside {4'd3, 4'd4});
+  // The final CRC pass runs after the sequencer has left for idle or the
+  // next inner phase, and a result can wait in the queue for the output
+  // stage, so both phases are also taken from their own flags.
   cp_srst_dec_crc :
-  cover property (@(posedge clk) srst_start && seq_state inside {4'd5, 4'd6});
+  cover property (@(posedge clk) srst_start && (seq_state == 4'd5 || seq_fin_pend));
   cp_srst_dec_result :
-  cover property (@(posedge clk) srst_start && seq_state == 4'd7);
+  cover property (@(posedge clk) srst_start && (seq_state == 4'd6 || seq_res_valid));
 
   // ---------------------------------------------------------------------------
   // Event lanes and slips

@@ -368,14 +368,6 @@ module tb_cwbuf;
   // ---------------------------------------------------------------------------
   // Power-up state
   // ---------------------------------------------------------------------------
-  // Assertions are held off until the first clock edge has passed. The RAM
-  // enables come from flops that the synchronous reset clears only at that
-  // edge, so the RAM address check would otherwise sample power-up values.
-  initial begin
-    $assertoff;
-    @(posedge clk);
-    @(negedge clk);
-    $asserton;
-  end
+  cpd_assert_holdoff u_holdoff (.i_clk(clk));
 
 endmodule
