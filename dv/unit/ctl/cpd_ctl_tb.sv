@@ -564,6 +564,7 @@ module cpd_ctl_tb
       "regs": test_regs();
       "records": test_records();
       "srst": test_srst();
+      "srst_states": test_srst_states();
       "overflow": test_overflow();
       "reset": test_reset();
       "live": test_live();

@@ -435,6 +435,76 @@ task automatic test_srst();
 endtask
 
 // -----------------------------------------------------------------------------
+// Soft reset in each burst state
+// -----------------------------------------------------------------------------
+// No codeword is accepted, so no record may leave. The burst state machine
+// returns to search with acquisition, and to idle with forced timing.
+task automatic soft_reset_in(input logic [31:0] ctrl, input logic [2:0] state,
+                             input logic [2:0] rest, input string step);
+  expect_state(state, step);
+  u_axil.write(A_CTRL, ctrl | 32'h2);
+  if (!srst) fail($sformatf("%s: soft reset not active after the write response", step));
+  wait (!srst);
+  frame_start = 1'b0;
+  field       = FIELD_NONE;
+  expect_state(rest, $sformatf("%s, after the soft reset", step));
+endtask
+
+task automatic test_srst_states();
+  mode_t mode;
+  logic [31:0] forced;
+  logic [31:0] search;
+  mode   = '{m_code: M_32, rate: RATE_1_3, count_minus1: 7'd2};
+  forced = ctrl_reset() | 32'h5;
+  search = ctrl_reset() | 32'h1;
+  u_sink.ready_percent = 100;
+
+  // Idle, with forced timing
+  u_axil.write(A_CTRL, forced);
+  soft_reset_in(forced, ST_IDLE, ST_IDLE, "idle");
+
+  // Search, sync, header, pad and payload through acquisition
+  u_axil.write(A_CTRL, search);
+  soft_reset_in(search, ST_SEARCH, ST_SEARCH, "search");
+
+  pulse_preset(1'b0);
+  soft_reset_in(search, ST_SYNC, ST_SEARCH, "sync");
+
+  pulse_preset(1'b0);
+  pulse_sync(1'b1);
+  pulse_frame_start();
+  soft_reset_in(search, ST_HEADER, ST_SEARCH, "header");
+
+  pulse_preset(1'b0);
+  pulse_sync(1'b1);
+  pulse_frame_start();
+  hdr_burst_num = 16'(burst_count);
+  burst_count++;
+  hdr_done      = 1'b1;
+  hdr_ok        = 1'b1;
+  hdr_corrected = 1'b0;
+  hdr_mode      = mode;
+  tick();
+  hdr_done = 1'b0;
+  field    = FIELD_PAD;
+  soft_reset_in(search, ST_PAD, ST_SEARCH, "pad");
+
+  pulse_preset(1'b0);
+  pulse_sync(1'b1);
+  pulse_frame_start();
+  header(1'b1, mode);
+  soft_reset_in(search, ST_PAYLOAD, ST_SEARCH, "payload");
+
+  tick(200);
+  wait_drained();
+  if (delivered_cw != 0 || delivered_events != 0) begin
+    fail($sformatf("%0d codewords and %0d events delivered", delivered_cw, delivered_events));
+  end
+  expect_counter(C_CW_ACCEPTED, 0);
+  $display("srst_states: six soft resets, no record");
+endtask
+
+// -----------------------------------------------------------------------------
 // Event record overflow
 // -----------------------------------------------------------------------------
 task automatic test_overflow();
