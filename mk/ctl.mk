@@ -16,7 +16,7 @@ CTL_PARAMS_no_acq  := -GEN_ACQ=0
 
 CTL_TESTS := test-ctl-regs test-ctl-regs-m64 test-ctl-regs-noacq test-ctl-records \
              test-ctl-srst test-ctl-overflow test-ctl-reset test-ctl-header test-ctl-live \
-             test-ctl-live-noacq test-ctl-srst-states
+             test-ctl-live-noacq test-ctl-srst-states test-ctl-long-stall test-ctl-abandon
 
 TESTS += $(CTL_TESTS)
 
@@ -64,6 +64,12 @@ test-ctl-live-noacq: $(CTL_BUILD)/sim_no_acq/cpd_ctl_tb
 
 test-ctl-srst-states: $(CTL_BUILD)/sim_default/cpd_ctl_tb
 	$(call ctl_run,default,srst_states,1)
+
+test-ctl-long-stall: $(CTL_BUILD)/sim_default/cpd_ctl_tb
+	$(call ctl_run,default,long_stall,1)
+
+test-ctl-abandon: $(CTL_BUILD)/sim_default/cpd_ctl_tb
+	$(call ctl_run,default,abandon,1)
 
 test-ctl-header:
 	$(PYTHON) sw/check_regs.py --header sw/cpd_regs.h --datasheet doc/interface.rst

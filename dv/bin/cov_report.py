@@ -105,27 +105,33 @@ def main():
     subprocess.run(["verilator_coverage", "--write", args.merged] + files, check=True,
                    stdout=subprocess.DEVNULL)
 
-    # Tests that hit each cover point, from the names of the data files
+    root = os.getcwd()
+
+    def source(point):
+        return os.path.relpath(os.path.normpath(os.path.join(root, point.get("f", ""))), root)
+
+    def cover_key(point):
+        path = source(point)
+        return (path if path.startswith("dv/") else "rtl", point.get("o", ""))
+
+    # Tests that hit each copy of a cover point, from the names of the data files
     hit_by = {}
     for path in files:
         test = os.path.basename(path).split(".")[0]
         for point in read_points(path):
             if point.get("t") == "user" and point["count"] > 0:
-                hit_by.setdefault(point.get("o", ""), set()).add(test)
+                hit_by.setdefault(cover_key(point), set()).add(test)
 
     rules = read_exclusions(args.exclusions)
-    root = os.getcwd()
     lines = {}
     branches = {}
     covers = {}
     for point in read_points(args.merged):
-        path = os.path.relpath(os.path.normpath(os.path.join(root, point.get("f", ""))), root)
+        path = source(point)
         kind = point.get("t", "")
         count = point["count"]
         if kind == "user":
-            name = point.get("o", "")
-            where = path if path.startswith("dv/") else "rtl"
-            key = (where, name)
+            key = cover_key(point)
             covers[key] = covers.get(key, 0) + count
             continue
         if not path.startswith("rtl/"):
@@ -178,10 +184,10 @@ def main():
         if where != "rtl":
             plan[name] = plan.get(name, 0) + count
     missed = sorted(name for name, count in plan.items() if count == 0)
-    out.append(f"{'cover point':<24} {'hits':>8}  {'file':<28} first tests that hit it")
+    out.append(f"{'cover point':<24} {'hits':>8}  {"file":<36} first tests that hit it")
     for (where, name), count in sorted(covers.items(), key=lambda i: (i[0][1], i[0][0])):
-        tests = " ".join(sorted(hit_by.get(name, set()))[:3])
-        out.append(f"{name:<24} {count:>8}  {where:<28} {tests}")
+        tests = " ".join(sorted(hit_by.get((where, name), set()))[:3])
+        out.append(f"{name:<24} {count:>8}  {where:<36} {tests}")
     out.append("")
 
     # Uncovered lines and branches, for closing the gaps

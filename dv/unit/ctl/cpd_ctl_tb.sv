@@ -565,6 +565,8 @@ module cpd_ctl_tb
       "records": test_records();
       "srst": test_srst();
       "srst_states": test_srst_states();
+      "long_stall": test_long_stall();
+      "abandon": test_abandon();
       "overflow": test_overflow();
       "reset": test_reset();
       "live": test_live();
@@ -606,5 +608,36 @@ module cpd_ctl_tb
   cover property (@(posedge clk) srst_start && u_dut.u_burst.state_r == cpd_ctl_pkg::BST_PAD);
   cp_srst_payload :
   cover property (@(posedge clk) srst_start && u_dut.u_burst.state_r == cpd_ctl_pkg::BST_PAYLOAD);
+
+  cp_trunc_header :
+  cover property (@(posedge clk) u_dut.u_burst.abandon
+                  && u_dut.u_burst.state_r == cpd_ctl_pkg::BST_HEADER);
+  cp_trunc_pad :
+  cover property (@(posedge clk) u_dut.u_burst.abandon
+                  && u_dut.u_burst.state_r == cpd_ctl_pkg::BST_PAD);
+  cp_trunc_payload :
+  cover property (@(posedge clk) u_dut.u_burst.ends_early);
+
+  // A stall is counted from the first cycle with tvalid and no ready up to
+  // the transfer that ends it
+  int   stall;
+  logic stall_end;
+
+  always @(posedge clk) begin
+    if (!rst_n || !tvalid) stall <= 0;
+    else if (!tready) stall <= stall + 1;
+    else stall <= 0;
+  end
+
+  assign stall_end = rst_n && tvalid && tready;
+
+  cp_stall_1_3 :
+  cover property (@(posedge clk) stall_end && stall inside {[1 : 3]});
+  cp_stall_4_63 :
+  cover property (@(posedge clk) stall_end && stall inside {[4 : 63]});
+  cp_stall_64_1023 :
+  cover property (@(posedge clk) stall_end && stall inside {[64 : 1023]});
+  cp_stall_1024 :
+  cover property (@(posedge clk) stall_end && stall >= 1024);
 
 endmodule

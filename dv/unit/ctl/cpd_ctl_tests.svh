@@ -505,6 +505,78 @@ task automatic test_srst_states();
 endtask
 
 // -----------------------------------------------------------------------------
+// Armed start during the header and the pad of another burst
+// -----------------------------------------------------------------------------
+// The old burst is abandoned without a record and the new one is followed.
+task automatic test_abandon();
+  mode_t mode;
+  mode = '{m_code: M_64, rate: RATE_2_3, count_minus1: 7'd0};
+  enable_block();
+  u_sink.ready_percent = 100;
+  expect_state(ST_IDLE, "enabled");
+
+  // Start in the header
+  u_axil.write(A_FT_ARM, 32'h1);
+  pulse_frame_start();
+  expect_state(ST_HEADER, "first start");
+  u_axil.write(A_FT_ARM, 32'h1);
+  pulse_frame_start();
+  expect_state(ST_HEADER, "start in the header");
+
+  // Start in the pad
+  hdr_burst_num = 16'(burst_count);
+  burst_count++;
+  hdr_done      = 1'b1;
+  hdr_ok        = 1'b1;
+  hdr_corrected = 1'b0;
+  hdr_mode      = mode;
+  tick();
+  hdr_done = 1'b0;
+  field    = FIELD_PAD;
+  expect_state(ST_PAD, "header accepted");
+  u_axil.write(A_FT_ARM, 32'h1);
+  pulse_frame_start();
+  expect_state(ST_HEADER, "start in the pad");
+
+  // The last burst runs to its end
+  header(1'b1, mode);
+  tick(20);
+  accept_cw(0);
+  end_burst();
+  expect_state(ST_IDLE, "burst end");
+
+  wait_drained();
+  if (delivered_cw != 1 || delivered_events != 0) begin
+    fail($sformatf("%0d codewords and %0d events delivered", delivered_cw, delivered_events));
+  end
+  expect_counter(C_TRUNCATED, 0);
+  $display("abandon: header and pad abandoned, %0d codeword delivered", delivered_cw);
+endtask
+
+// -----------------------------------------------------------------------------
+// Output held for more than 1,024 cycles
+// -----------------------------------------------------------------------------
+task automatic test_long_stall();
+  mode_t mode;
+  mode = '{m_code: M_16, rate: RATE_2_3, count_minus1: 7'd1};
+  enable_block();
+  u_sink.ready_percent = 0;
+  u_axil.write(A_FT_ARM, 32'h1);
+  pulse_frame_start();
+  header(1'b1, mode);
+  accept_cw(0);
+  tick(20);
+  accept_cw(1);
+  end_burst();
+  wait (tvalid);
+  tick(1200);
+  u_sink.ready_percent = 100;
+  wait_drained();
+  if (delivered_cw != 2) fail($sformatf("%0d codewords delivered, expected 2", delivered_cw));
+  $display("long_stall: %0d codewords after a stall of 1,200 cycles", delivered_cw);
+endtask
+
+// -----------------------------------------------------------------------------
 // Event record overflow
 // -----------------------------------------------------------------------------
 task automatic test_overflow();

@@ -446,4 +446,14 @@ module cpd_rxfront_tb;
     $finish;
   end
 
+  // ---------------------------------------------------------------------------
+  // Cover points shared with the top level
+  // ---------------------------------------------------------------------------
+  cp_lanes_full :
+  cover property (@(posedge clk) rst_n && &fe_valid);
+  cp_slip_plus :
+  cover property (@(posedge clk) rst_n && lock && nco_done == DONE_W'(9));
+  cp_slip_minus :
+  cover property (@(posedge clk) rst_n && lock && nco_done == DONE_W'(7));
+
 endmodule
