@@ -184,7 +184,7 @@ def main():
         if where != "rtl":
             plan[name] = plan.get(name, 0) + count
     missed = sorted(name for name, count in plan.items() if count == 0)
-    out.append(f"{'cover point':<24} {'hits':>8}  {"file":<36} first tests that hit it")
+    out.append(f"{'cover point':<24} {'hits':>8}  {'file':<36} first tests that hit it")
     for (where, name), count in sorted(covers.items(), key=lambda i: (i[0][1], i[0][0])):
         tests = " ".join(sorted(hit_by.get((where, name), set()))[:3])
         out.append(f"{name:<24} {count:>8}  {where:<36} {tests}")
