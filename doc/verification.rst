@@ -8,9 +8,9 @@ Verification
 The block is verified in Verilator against the bit-true Python model. Unit
 testbenches check one unit at a time, and the top-level testbench
 (cpd_tb_top) plays Poisson photon streams into cpd_top and compares every
-output record with the model. Every simulator is built once with random
-initial state and coverage counters, so that the same runs give the test
-results and the coverage figures.
+output record with the model. Every simulator is built with random initial
+state and coverage counters, so that the same runs give the test results
+and the coverage figures.
 
 Simulation builds
 -----------------
@@ -23,16 +23,19 @@ Flag                                Effect
 =================================== ==========================================
 ``--x-assign unique``               Every X assignment takes a random value
 ``--x-initial unique``              Every flop and RAM word starts random
-``--coverage-line``                 Line and branch counters in every module
+``--coverage-line``                 Line and branch counters
 ``--coverage-user``                 Counters of every cover property
 ``-j 3`` (``SIM_JOBS``)             Compile jobs of one simulator build
 =================================== ==========================================
 
-The top-level simulators take the cover-point counters but not the line
-counters. Line counters on every instance of the 16 engines of each SISO
-and the 96 LLR lane RAMs gave a coverage set-up function of 10 MB of C++
-and a build of over an hour of CPU time, so the line and branch figures
-come from the unit testbenches, and rtl/top has none.
+The unit testbenches carry line and branch counters on every module. The
+top-level simulators carry them only on the units that have one instance
+(rtl/top, rtl/dec, rtl/ctl, rtl/cwbuf and rtl/chest), as the control file
+``dv/tb/cpd_tb_top_lines.vlt`` sets. Counters on every instance of the 16
+engines of each SISO and the 96 LLR lane RAMs gave a coverage set-up
+function of 10 MB of C++ and a build of over an hour of CPU time, so the
+engines, the RAM wrappers and the front units are measured in their own
+testbenches.
 
 Every run goes through ``dv/bin/simrun``. It draws a fixed seed from the test
 target name (the CRC of the name), prints it as ``simrun: <test> seed <n>``,
@@ -47,8 +50,10 @@ both logs to match beat for beat. An output that depends on the power-up
 contents of a flop or RAM shows up there as a difference.
 
 A synchronous reset defines the flops only from the first clock edge on.
-The top-level and count-buffer testbenches therefore hold assertions off
-until that first edge has passed, and every later cycle is checked.
+The top-level and count-buffer testbenches therefore instantiate
+cpd_assert_holdoff (``dv/tb/cpd_assert_holdoff.sv``), which holds every
+assertion off until that first edge has passed. Every later cycle is
+checked.
 
 Coverage
 --------
@@ -57,84 +62,132 @@ Coverage
 per simulator run. ``make coverage`` merges the files with
 verilator_coverage, counts the lines and branches of every file under rtl/,
 and reports them per unit (the rtl/ folder of each file). A line or branch
-counts as hit when any run hit it, in any build. The target fails when the
-design as a whole is below 90% of its lines or of its branches, or when a
-cover point of the test plan was never hit. The full report, with every
-missed line and branch, is written to ``build/coverage/report.txt``.
+counts as hit when any run hit it, in any build. The full report, with every
+missed line and branch and the tests that hit each cover point, is written
+to ``build/coverage/report.txt``. The target fails in any of the cases
+below.
+
+* The design as a whole is below 90% of its lines or of its branches.
+* A folder of rtl/ that holds a module has no counter in any data file.
+* A cover point of the test plan was never hit, or no cover point of the
+  test plan is in the data.
+* There is no data file, a line of a data file or of the exclusion file
+  cannot be parsed, or verilator_coverage fails.
 
 Exclusions are listed in ``dv/coverage_exclusions.txt``, one range of lines
-a line with its reason. They cover only code that cannot run in simulation,
-such as constant functions evaluated during elaboration. No unit is excluded
-whole.
+a line with its reason. They cover only code that cannot run in simulation:
+constant functions evaluated during elaboration, and the default item of a
+case that names every state. No unit is excluded whole.
 
-The figures below were measured with ``make coverage`` over the unit
-tests alone (every unit target of ``make test``, with test-outer and test-dec
-aborted by the known failure of the interleaver assertions). The top-level
-scenarios had not yet run, so rtl/dec and rtl/top have no figures and the
-outer unit is measured from test-pi-perm only. The target's own check covers
-the whole set.
+Verilator does not count a block whose only statement is a ``return``: a
+case item or if branch of that kind reads zero although it runs (the
+address decode and iteration clamp functions of cpd_ctl_regs, for
+example). Such lines are left in the figures as missed rather than
+excluded.
+
+The figures below were measured with ``make coverage`` over the data of
+every unit target of ``make test`` and the top-level scenarios of the
+default build, 54 of the 63 (every scenario except the nine of the
+max_m_64 and no_acq builds). The known failure test-dec and the failing
+scenarios test-top-cov-soft-reset-header, -inner and -outer left their data
+as well. A unit's lines and branches are those of every file in its rtl/
+folder, after the exclusions.
 
 ========= ============== ============== ============== ==============
-Unit      Lines hit      Lines          Branches hit   Branches
+Unit      Lines hit      Line share     Branches hit   Branch share
 ========= ============== ============== ============== ==============
-acq       199 of 199     100.0%         106 of 110     96.4%
-chest     38 of 40       95.0%          51 of 52       98.1%
-common    4 of 4         100.0%         18 of 18       100.0%
-ctl       194 of 202     96.0%          142 of 146     97.3%
-cwbuf     111 of 115     96.5%          118 of 118     100.0%
-ingest    100 of 100     100.0%         60 of 60       100.0%
+acq       201 of 201     100.0%         112 of 116     96.6%
+chest     40 of 40       100.0%         52 of 52       100.0%
+common    8 of 8         100.0%         18 of 18       100.0%
+ctl       202 of 208     97.1%          153 of 156     98.1%
+cwbuf     130 of 134     97.0%          122 of 122     100.0%
+dec       161 of 167     96.4%          86 of 86       100.0%
+ingest    102 of 102     100.0%         64 of 64       100.0%
 inner     259 of 263     98.5%          99 of 102      97.1%
-outer     53 of 55       96.4%          16 of 16       100.0%
-track     173 of 173     100.0%         107 of 108     99.1%
-Total     1131 of 1151   98.3%          717 of 730     98.2%
+outer     245 of 249     98.4%          76 of 78       97.4%
+top       3 of 3         100.0%         2 of 2         100.0%
+track     184 of 184     100.0%         121 of 122     99.2%
+Total     1535 of 1559   98.5%          905 of 918     98.6%
 ========= ============== ============== ============== ==============
 
 Verilator counts a line once per statement block, so the line totals are
-those of its blocks rather than of the source files.
+those of its blocks rather than of the source files. Every missed line is
+a block whose only statement is a ``return``, in functions of
+cpd_ctl_regs, cpd_cwbuf_fill, cpd_dbuf, cpd_inner_engine and
+cpd_outer_engine, so the line figures are lower bounds.
 
 Cover points
 ------------
 
 The cover points of the test plan are cover properties in dv/tb/cpd_cover.sv,
 which cpd_tb_top instantiates once and which reaches into cpd_top by
-hierarchical reference. Points that only a unit testbench reaches are
-written at the end of that testbench. A point with a copy in both places is
-hit when either copy is. The points and the tests that hit them are listed in
-the following table.
+hierarchical reference. A point that a unit testbench can reach on the
+unit's own ports is written there as well, under the same name: the
+sequencer points in tb_seq, the burst-state and stall points in cpd_ctl_tb,
+the half-buffer, header and drop points in tb_cwbuf, and the lane and slip
+points in cpd_rxfront_tb. A point is hit when any copy is.
 
-=========================== ================================================ ================================
-Cover points                Condition                                        Scenario meant to hit it
-=========================== ================================================ ================================
-cp_m16_r13 to cp_m128_r23   A decoder result at each of the 12 pairs of M    test-top-modes-m16 to
-                            and rate                                         test-top-modes-m128
+The points and the tests that hit them in the run of the figures above are
+listed in the following table. A test of another build, or one of the
+top-level scenarios that were not run, may hit a point as well.
+
+=========================== ================================================ =================================
+Cover points                Condition                                        Tests that hit them
+=========================== ================================================ =================================
+cp_m16_r13 to cp_m128_r23   A decoder result at each of the 12 pairs of M    test-top-modes-m16, -m32, -m64
+                            and rate                                         and -m128, each at its M
 cp_change_128_16,           A header of a new M decoded within 1,700 cycles  test-top-mode-change-128-16,
-cp_change_16_128,           of the end of the previous burst, for the four   -16-128, -64-16, -16-64
+cp_change_16_128,           of the end of the previous burst, for the four   -16-128, -64-16 and -16-64
 cp_change_64_16,            changes the design review names
 cp_change_16_64
-cp_stop_1 to cp_stop_7      A result that stopped early after 1 to 7         test-top-cov-early-stop-strong,
-                            iterations                                       -mid, -weak
-cp_hdr_corrected,           A header decoded with a corrected bit, and one   test-top-header-mode
-cp_hdr_failed               that failed
-cp_hb_free_filling and the  Each change of a half-buffer state: free to      test-top-buffers-full,
-five other changes          filling, filling to full, filling to free, full  test-top-truncated-no-gap
-                            to decoding, decoding to free, decoding to
+cp_stop_1 to cp_stop_7      A result that stopped early after 1 to 7         test-seq (all seven),
+                            iterations                                       test-top-cov-early-stop-strong,
+                                                                             -mid and -weak (all seven)
+cp_hdr_corrected,           A header decoded with a corrected bit, and one   test-cwbuf, test-cwbuf-64,
+cp_hdr_failed               that failed                                      test-top-header-mode
+cp_hb_free_filling,         A half-buffer moving from free to filling,       test-cwbuf, test-cwbuf-64,
+cp_hb_filling_full,         filling to full, full to decoding and decoding   test-top-buffers-full and most
+cp_hb_full_decoding,        to free                                          other top-level scenarios
+cp_hb_decoding_free
+cp_hb_filling_free          A half-buffer moving from filling to free        test-cwbuf, test-cwbuf-64,
+                                                                             test-top-truncated-long-gap,
+                                                                             -short-gap, -no-gap,
+                                                                             test-top-soft-reset
+cp_hb_decoding_filling      A half-buffer moving from decoding straight to   test-cwbuf, test-cwbuf-64
                             filling
-cp_drop_burst               A drop from the first codeword of a burst        test-top-buffers-full
-cp_trunc_header,            A burst abandoned in its header or pad, and one  test-top-truncated-long-gap,
-cp_trunc_pad,               ended early in its payload                       -short-gap, -no-gap
-cp_trunc_payload
-cp_srst_idle to             The first cycle of a soft reset in each burst    test-top-soft-reset,
-cp_srst_payload             state (top level and cpd_ctl testbench)          test-top-cov-soft-reset-header,
-                                                                             -pad, test-ctl-srst
-cp_srst_dec_idle to         The first cycle of a soft reset in each phase    test-top-cov-soft-reset-inner,
-cp_srst_dec_result          of cpd_seq (idle, inner, outer, CRC, result)     -outer, test-top-soft-reset
-cp_lanes_full               All 8 event lanes valid in one cycle             test-top-lanes-full
-cp_slip_plus,               9 and 7 slots completed in one cycle while       test-top-ppm-slip-plus,
-cp_slip_minus               locked                                           test-top-ppm-slip-minus
-cp_stall_1_3 to             A stall of o_axis_tvalid without ready of 1 to   test-top-acceptance1,
-cp_stall_1024               3, 4 to 63, 64 to 1,023 and 1,024 or more        test-top-buffers-full
-                            cycles, ended by a transfer
-=========================== ================================================ ================================
+cp_drop_burst               A drop from the first codeword of a burst        test-cwbuf, test-cwbuf-64,
+                                                                             test-top-buffers-full
+cp_trunc_header,            A burst abandoned in its header or pad by the    test-ctl-abandon
+cp_trunc_pad                next start
+cp_trunc_payload            A burst ended early in its payload               test-top-truncated-long-gap,
+                                                                             -short-gap and -no-gap
+cp_srst_idle,               The first cycle of a soft reset in each burst    test-ctl-srst-states (all six),
+cp_srst_search,             state                                            test-top-regs-default (idle,
+cp_srst_sync,                                                                search), test-top-soft-reset
+cp_srst_header,                                                              (payload),
+cp_srst_pad,                                                                 test-top-cov-soft-reset-pad
+cp_srst_payload
+cp_srst_dec_idle,           The first cycle of a soft reset with the         test-seq (all five),
+cp_srst_dec_inner,          sequencer idle, in an inner or an outer phase,   test-top-soft-reset (inner),
+cp_srst_dec_outer,          with the final CRC pass running, and with a      test-top-regs-default (idle)
+cp_srst_dec_crc,            result waiting in the queue
+cp_srst_dec_result
+cp_lanes_full               All 8 event lanes valid in one cycle             test-ingest-full and 11 other
+                                                                             slot tests, test-top-lanes-full
+cp_slip_plus,               9 and 7 slots completed in one cycle while       test-ingest-ppm_pos and -ppm_neg,
+cp_slip_minus               locked                                           test-top-ppm-slip-plus and -minus
+cp_stall_1_3,               A stall of o_axis_tvalid without ready of 1 to   test-ctl-records, test-ctl-live
+cp_stall_4_63               3 and of 4 to 63 cycles, ended by a transfer
+cp_stall_64_1023            A stall of 64 to 1,023 cycles                    test-ctl-overflow
+cp_stall_1024               A stall of 1,024 cycles or more                  test-ctl-long-stall,
+                                                                             test-top-buffers-full,
+                                                                             test-top-soft-reset
+=========================== ================================================ =================================
+
+The sequencer phases are taken from its state register (0 idle, 1 and 2
+inner, 3 and 4 outer, 5 the start of the final pass, 6 an early-stop
+result) and, because the final pass and a queued result outlast those
+states, from the final-pass flag and the result queue.
 
 Continuous integration
 ----------------------
