@@ -87,8 +87,8 @@ excluded.
 
 The figures below were measured with ``make coverage`` over the data of
 every unit target of ``make test`` and the top-level scenarios of the
-default build, 54 of the 63 (every scenario except the nine of the
-max_m_64 and no_acq builds). The known failure test-dec and the failing
+default build, 54 of the 63. The nine scenarios of the max_m_64 and no_acq
+builds were not run, so those simulators were not built. The known failure test-dec and the failing
 scenarios test-top-cov-soft-reset-header, -inner and -outer left their data
 as well. A unit's lines and branches are those of every file in its rtl/
 folder, after the exclusions.
@@ -144,7 +144,8 @@ cp_stop_1 to cp_stop_7      A result that stopped early after 1 to 7         tes
                             iterations                                       test-top-cov-early-stop-strong,
                                                                              -mid and -weak (all seven)
 cp_hdr_corrected,           A header decoded with a corrected bit, and one   test-cwbuf, test-cwbuf-64,
-cp_hdr_failed               that failed                                      test-top-header-mode
+cp_hdr_failed               that failed                                      test-top-header-mode,
+                                                                             test-top-header-errors
 cp_hb_free_filling,         A half-buffer moving from free to filling,       test-cwbuf, test-cwbuf-64,
 cp_hb_filling_full,         filling to full, full to decoding and decoding   test-top-buffers-full and most
 cp_hb_full_decoding,        to free                                          other top-level scenarios
@@ -156,10 +157,14 @@ cp_hb_filling_free          A half-buffer moving from filling to free        tes
 cp_hb_decoding_filling      A half-buffer moving from decoding straight to   test-cwbuf, test-cwbuf-64
                             filling
 cp_drop_burst               A drop from the first codeword of a burst        test-cwbuf, test-cwbuf-64,
-                                                                             test-top-buffers-full
-cp_trunc_header,            A burst abandoned in its header or pad by the    test-ctl-abandon
-cp_trunc_pad                next start
-cp_trunc_payload            A burst ended early in its payload               test-top-truncated-long-gap,
+                                                                             test-top-buffers-full,
+                                                                             test-top-counters-drop
+cp_trunc_header             A burst abandoned in its header by the next      test-ctl-abandon
+                            start
+cp_trunc_pad                A burst abandoned in its pad by the next start   test-ctl-abandon, test-ctl-live
+                            or by loss of signal
+cp_trunc_payload            A burst ended early in its payload               test-ctl-live, test-ctl-records,
+                                                                             test-top-truncated-long-gap,
                                                                              -short-gap and -no-gap
 cp_srst_idle,               The first cycle of a soft reset in each burst    test-ctl-srst-states (all six),
 cp_srst_search,             state                                            test-top-regs-default (idle,
@@ -169,15 +174,15 @@ cp_srst_pad,                                                                 tes
 cp_srst_payload
 cp_srst_dec_idle,           The first cycle of a soft reset with the         test-seq (all five),
 cp_srst_dec_inner,          sequencer idle, in an inner or an outer phase,   test-top-soft-reset (inner),
-cp_srst_dec_outer,          with the final CRC pass running, and with a      test-top-regs-default (idle)
-cp_srst_dec_crc,            result waiting in the queue
-cp_srst_dec_result
+cp_srst_dec_outer,          with the final CRC pass running, and with a      test-top-srst-first-beat
+cp_srst_dec_crc,            result waiting in the queue                      (outer), test-top-regs-default
+cp_srst_dec_result                                                           (idle)
 cp_lanes_full               All 8 event lanes valid in one cycle             test-ingest-full and 11 other
                                                                              slot tests, test-top-lanes-full
 cp_slip_plus,               9 and 7 slots completed in one cycle while       test-ingest-ppm_pos and -ppm_neg,
 cp_slip_minus               locked                                           test-top-ppm-slip-plus and -minus
-cp_stall_1_3,               A stall of o_axis_tvalid without ready of 1 to   test-ctl-records, test-ctl-live
-cp_stall_4_63               3 and of 4 to 63 cycles, ended by a transfer
+cp_stall_1_3,               A stall of o_axis_tvalid without ready of 1 to   test-ctl-records, test-ctl-live,
+cp_stall_4_63               3 and of 4 to 63 cycles, ended by a transfer     test-top-acceptance1
 cp_stall_64_1023            A stall of 64 to 1,023 cycles                    test-ctl-overflow
 cp_stall_1024               A stall of 1,024 cycles or more                  test-ctl-long-stall,
                                                                              test-top-buffers-full,
