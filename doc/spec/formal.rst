@@ -9,43 +9,41 @@ The block's ownership, ordering and progress rules are proved with
 SymbiYosys on harnesses in dv/formal. Each harness instantiates the RTL of
 one unit, drives its inputs freely within the contracts stated below, and
 checks the properties written at the end of the RTL modules together with
-properties of its own. Every property is a clocked assertion of one
-expression, so it is also a concurrent assertion that the Verilator
-testbenches check in every unit and top-level test. ``make formal`` runs
-every proof, prints its engine, mode, depth, result and run time, and fails
-when any proof is not a pass, an undecided or timed-out proof included.
+properties of its own. The RTL properties are clocked assertions of one
+expression, so the Verilator testbenches check them as concurrent assertions
+in every unit and top-level test. A harness states its own properties and
+helper invariants as immediate assertions, which hold in every state after
+the first reset. ``make formal`` runs every proof, prints its engine, mode,
+depth, result and run time, and fails when any proof is not a pass, an
+undecided or timed-out proof included. Each proof is stopped after 300
+seconds (``FORMAL_TIMEOUT``), and ``FORMAL_JOBS`` proofs run at a time (1 by
+default, since a prove run takes two solver processes).
 
 Proofs
 ------
 
 The proofs run by ``make formal`` are listed in the following table. An
-induction proof (mode prove, engine smtbmc with yices) is unbounded, and
-its depth is the induction length k. A PDR proof (abc pdr) is unbounded and
-has no depth. A bounded proof (mode bmc) holds only up to its depth. The
-run times were measured on one core of an 8-core machine shared with other
-jobs.
+induction proof (mode prove, engine smtbmc) is unbounded, and its depth is
+the induction length k. A bounded proof (mode bmc) holds only up to its
+depth. The run times were measured one proof at a time on an 8-core machine
+shared with other jobs, and include the model build.
 
-=========== ======================== ========== ======= =========== ================
-Proof       Harness                  Engine     Mode    Depth       Run time
-=========== ======================== ========== ======= =========== ================
-cwbuf-own   cpd_cwbuf_formal         yices      prove   k = 6       21 s
-ctl-order   cpd_ctl_order_formal     abc pdr    prove   none        undecided, 30 min
-ctl-axil    cpd_ctl_axil_formal      yices      prove   k = 4       2 s
-take        cpd_take_formal          yices      prove   k = 2       2 s
-formal-pi   cpd_outer_pi_formal      yices      bmc     40          28 s (both sizes)
-formal-dbuf cpd_dbuf_own_formal      yices      prove   k = 4       15 s
-=========== ======================== ========== ======= =========== ================
+=========== ======================== ================== ======= =========== ==========
+Proof       Harness                  Engine             Mode    Depth       Run time
+=========== ======================== ================== ======= =========== ==========
+cwbuf-own   cpd_cwbuf_formal         yices              prove   k = 6       15 s
+ctl-order   cpd_ctl_order_formal     bitwuzla, --syn    prove   k = 2       43 s
+ctl-axil    cpd_ctl_axil_formal      yices              prove   k = 4       3 s
+take        cpd_take_formal          yices              prove   k = 2       3 s
+dbuf-own    cpd_dbuf_own_formal      yices              prove   k = 4       10 s
+pi-n60      cpd_outer_pi_formal      yices              bmc     40          7 s
+pi-n120     cpd_outer_pi_formal      yices              bmc     40          12 s
+=========== ======================== ================== ======= =========== ==========
 
-ctl-order has not been decided. Its base case passes at depth 3. The
-induction step (yices at k = 2, 3 and 8, bitwuzla at k = 2) was stopped
-after 2 to 10 minutes without a result, and abc pdr after 30 minutes or
-more on each of three versions of the harness. Bounded runs of depth 16 and 24
-with yices reached steps 8 and 9 in about two minutes and were stopped
-there. ``make formal`` stops
-each proof after 900 seconds (``FORMAL_TIMEOUT``) and fails until this proof
-closes, and CI reports it as a known failure. The record order is also
-checked in every simulation by the assertions a_start_order and
-a_send_order in cpd_ctl. The inner-alpha proof of the alpha buffer schedule below runs on its own
+The RAMs of every harness are replaced by the stand-ins in dv/formal/stub,
+which keep the ports and read latency and return free (cpd_ram_1r1w) or zero
+(cpd_ram_sp) data, since no property depends on stored values. The
+inner-alpha proof of the alpha buffer schedule below runs on its own
 (``make formal-proof-inner_alpha``) and is not part of ``make formal``.
 
 Count buffer ownership
@@ -93,29 +91,64 @@ The harness holds cpd_ctl_queue and cpd_ctl_out. Accepted codewords take
 consecutive tags as their codeword number, and a decoder model returns one
 result per accepted codeword, in acceptance order, each held until taken and
 naming a decision buffer that is not held. A soft reset discards every
-codeword accepted before it ends. Event records (dropped, truncated, header
-error) are pushed freely, soft resets and stream backpressure are free, and
-at most 8 codewords wait in the queue, the number that the half-buffers,
-decoder and decision buffers can hold. Because the design only moves the
-tags, consecutive tags on the stream mean that every codeword leaves exactly
-once and in acceptance order. The properties below are proved.
+codeword accepted before it ends and not yet taken from the queue, and the
+decoder model moves on to the first codeword accepted after it. Event
+records (dropped, truncated, header error) are pushed freely, soft resets,
+i_rst_n and stream backpressure are free, and at most 8 codewords wait in
+the queue, the number that the half-buffers, decoder and decision buffers
+can hold.
+
+A codeword record starts when its result is taken and carries that result's
+tag. Every codeword record is at least 88 beats long and the beat path holds
+4, so the status beat of one codeword has left before the next can start.
+The harness therefore keeps only the tag of the last codeword started and
+whether its status beat is still to leave. The properties below are proved.
+With the decoder model they give exactly one record for every accepted
+codeword, in acceptance order, except for the codewords a soft reset
+discards.
 
 ====================== ===================================================
 Property               Statement
 ====================== ===================================================
-a_order                Codeword records leave with consecutive tags. Across
-                       a soft reset, the records started before it finish,
-                       and the next one is the first codeword accepted after
-                       it
+a_result_matches       A result is taken only for the codeword at the head
+                       of the queue
+a_order                A codeword status beat carries the tag of the last
+                       codeword started, and leaves only once
+a_one_pending          No codeword starts while the status beat of the one
+                       before it is still to leave
 a_status_first         Every record opens with its status beat
 a_event_single         An event record is one beat with tlast
 a_codeword_length      A codeword record ends after 87, 131 or 175 data
                        beats, as its rate gives
-a_result_matches       A result is taken only for the codeword at the head
-                       of the queue
 a_tvalid_hold,         The stream holds tvalid and the beat under
 a_payload_stable       backpressure
 a_hold_before_release  A decision buffer is released only while held
+====================== ===================================================
+
+Induction closes at k = 2 with the helper invariants below, each of which
+relates one queue entry or one beat to its neighbour. The harness writes a
+tag beside every queue entry (the tag of the first codeword at or after
+it), which turns the order of the whole queue into a relation between
+adjacent entries.
+
+====================== ===================================================
+Invariant              Statement
+====================== ===================================================
+a_queue                A queued codeword carries the tag written beside
+                       it, the head entry's tag is the next result's, each
+                       entry's tag plus one for a codeword is the next
+                       entry's, and the newest entry leads to the next
+                       codeword to be accepted
+a_queued               The queued codewords are those accepted and not
+                       yet taken, at most 8, beside at most 8 events
+a_queue_pointers       The queue pointers differ by its level
+a_path                 The beats in the read pipeline and the beat FIFO,
+                       oldest first, continue the record at the port, and
+                       with the reads still to be issued form whole
+                       records on held buffers
+a_levels               The beat FIFO pointers differ by its level, and the
+                       FIFO and the read pipeline hold at most 4 beats
+a_read_range           The read address stays within the record
 ====================== ===================================================
 
 The same order is checked in simulation by a_start_order and a_send_order at
@@ -141,7 +174,7 @@ composed rule in simulation.
 Interleaver permutation
 ^^^^^^^^^^^^^^^^^^^^^^^
 
-formal-pi proves, at N = 60 and N = 120 with coefficients that meet the same
+pi-n60 and pi-n120 prove, at N = 60 and N = 120 with coefficients that meet the same
 conditions as the full size, that two different choices of engine, step and
 bit position give different addresses, that the backward pass retraces the
 forward one, and that every address is below N. The proof is bounded at

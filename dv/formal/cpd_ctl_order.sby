@@ -1,8 +1,9 @@
 [options]
 mode prove
+depth 2
 
 [engines]
-abc pdr
+smtbmc --syn bitwuzla
 
 [script]
 read_slang -U SYNTHESIS -D FORMAL --top cpd_ctl_order_formal cpd_pkg.sv cpd_ctl_pkg.sv cpd_ctl_queue.sv cpd_ctl_out.sv cpd_ctl_order_formal.sv

@@ -1,7 +1,10 @@
 // =============================================================================
-// cpd_ram_1r1w.sv : data-free stand-in for the formal harnesses
+// cpd_ram_1r1w.sv : free-data RAM stand-in for the formal harnesses
 // =============================================================================
 
+// Read data are left undriven, and the proof flow makes them free, so every
+// decision taken on them is free as well. The properties proved with it
+// depend on addresses and enables only.
 module cpd_ram_1r1w #(
     parameter int DEPTH  = 256,
     parameter int WIDTH  = 32,
@@ -16,10 +19,13 @@ module cpd_ram_1r1w #(
     input  logic [ WIDTH-1:0] i_wr_data
 );
 
-  // The properties proved with it depend on addresses and enables only
-  assign o_rd_data = '0;
+  logic [WIDTH-1:0] free_data;
+
+  always_ff @(posedge i_clk) begin
+    o_rd_data <= free_data;
+  end
 
   logic unused;
-  assign unused = ^{i_clk, i_rd_en, i_rd_addr, i_wr_en, i_wr_addr, i_wr_data};
+  assign unused = ^{i_rd_en, i_rd_addr, i_wr_en, i_wr_addr, i_wr_data, DEPTH};
 
 endmodule
