@@ -70,12 +70,12 @@ def apply(tree, row):
     return number, None
 
 
-def run_make(tree, targets, timeout, log_path):
+def run_make(tree, targets, timeout, log_path, settings=()):
     """Run each target in the copy, stopping at the first failure."""
     deadline = time.monotonic() + timeout
     with open(log_path, "w", encoding="utf-8") as log:
         for target in targets:
-            process = subprocess.Popen(["make", "--no-print-directory", target], cwd=tree,
+            process = subprocess.Popen(["make", "--no-print-directory", *settings, target], cwd=tree,
                                        stdout=log, stderr=subprocess.STDOUT,
                                        start_new_session=True)
             try:
@@ -153,6 +153,20 @@ def read_known(path):
     return known
 
 
+def usable_cores():
+    try:
+        return len(os.sched_getaffinity(0))
+    except AttributeError:
+        return os.cpu_count() or 1
+
+
+def schedule(rows, units):
+    """Rows in start order: by the position of their unit in the unit list,
+    which names the slowest units first, then by id."""
+    rank = {unit: position for position, unit in enumerate(units or [])}
+    return sorted(rows, key=lambda r: (rank.get(r["unit"], len(rank)), int(r["id"])))
+
+
 # -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
@@ -164,7 +178,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--unit", action="append", help="units to run (default all)")
     parser.add_argument("--id", action="append", help="mutant ids to run")
-    parser.add_argument("--jobs", type=int, default=int(os.environ.get("MUTANT_JOBS", "1")))
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("MUTANT_JOBS", "0")),
+                        help="rows run at once (default one a core)")
     parser.add_argument("--waivers", default="dv/mutants/waivers.txt")
     parser.add_argument("--known-failures", default="dv/known_failures.txt")
     parser.add_argument("--equivalent", default="dv/mutants/equivalent.txt")
@@ -186,6 +201,12 @@ def main():
         print("0 killed, 0 survived, 1 not run")
         return 1
 
+    # One row a core, each compiling with its share of the cores
+    cores = usable_cores()
+    jobs = args.jobs if args.jobs > 0 else cores
+    settings = [f"SIM_JOBS={max(1, cores // jobs)}"]
+    print(f"mutants: {len(chosen)} rows, {jobs} at a time on {cores} cores", flush=True)
+
     build = os.path.abspath(args.build_dir)
     os.makedirs(build, exist_ok=True)
     waivers = read_waivers(os.path.join(root, args.waivers))
@@ -199,14 +220,16 @@ def main():
         number, status = apply(tree, row)
         start = time.monotonic()
         if status is None:
-            status = classify(run_make(tree, row["test"].split(), args.timeout, log_path),
-                              log_path)
+            status = classify(run_make(tree, row["test"].split(), args.timeout, log_path,
+                                       settings), log_path)
         shutil.rmtree(os.path.join(tree, "build"), ignore_errors=True)
         return row, status, number, time.monotonic() - start
 
     results = {}
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for row, status, number, seconds in pool.map(run_row, chosen):
+    times = {}
+    started = time.monotonic()
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        for row, status, number, seconds in pool.map(run_row, schedule(chosen, args.unit)):
             if status == "survived" and row["id"] in proofs:
                 proof_log = os.path.join(build, f"m{row['id']}", "proof.log")
                 if run_proof(root, proofs[row["id"]][0], args.timeout, proof_log):
@@ -216,6 +239,7 @@ def main():
             elif status == "survived" and f"mutant-{row['id']}" in known:
                 status = "known"
             results[row["id"]] = status
+            times[row["id"]] = seconds
             print(f"{row['id']:>4} {row['unit']:<7} {row['file']}:{row['line']:<5} "
                   f"{status:<12} {seconds:6.1f} s  {row['test']}", flush=True)
             if number is not None and number != int(row["line"]):
@@ -231,7 +255,8 @@ def main():
 
     with open(os.path.join(build, "results.tsv"), "w", encoding="utf-8") as handle:
         for row in chosen:
-            handle.write(f"{row['id']}\t{row['unit']}\t{results[row['id']]}\n")
+            handle.write(f"{row['id']}\t{row['unit']}\t{results[row['id']]}\t"
+                         f"{times[row['id']]:.0f}\n")
 
     if args.prune:
         gone = {i for i, s in results.items() if s in ("build error", "line gone")}
@@ -246,7 +271,8 @@ def main():
     survived = sum(1 for s in results.values() if s == "survived")
     other = len(results) - killed - equivalent - waived - listed - survived
     print(f"{killed} killed, {equivalent} proved equivalent, {waived} waived, "
-          f"{listed} known survivors, {survived} survived, {other} not run")
+          f"{listed} known survivors, {survived} survived, {other} not run, "
+          f"{time.monotonic() - started:.0f} s")
     return 0 if killed + equivalent + waived + listed == len(results) else 1
 
 
