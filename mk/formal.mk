@@ -14,7 +14,8 @@ FORMAL_PROOFS  := cwbuf-own:dv/formal/cpd_cwbuf_own.sby \
                   take:dv/formal/cpd_take.sby \
                   dbuf-own:dv/formal/cpd_dbuf_own.sby \
                   pi-n60:dv/formal/cpd_outer_pi_n60.sby \
-                  pi-n120:dv/formal/cpd_outer_pi_n120.sby
+                  pi-n120:dv/formal/cpd_outer_pi_n120.sby \
+                  inner-alpha:dv/formal/cpd_inner_alpha.sby
 
 formal_names    = $(foreach entry,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(entry))))
 formal_script   = $(patsubst $(1):%,%,$(filter $(1):%,$(FORMAL_PROOFS)))
@@ -28,10 +29,10 @@ formal:
 	@mkdir -p $(FORMAL_BUILD)
 	@rm -f $(FORMAL_BUILD)/*.result
 	@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) $(addprefix formal-run-,$(formal_names)) || true
-	@printf "%-10s %-22s %-6s %-6s %-8s %6s\n" proof engine mode depth result time
+	@printf "%-12s %-22s %-6s %-6s %-8s %6s\n" proof engine mode depth result time
 	@fail=0; for name in $(formal_names); do \
 	  if [ -f $(FORMAL_BUILD)/$$name.result ]; then cat $(FORMAL_BUILD)/$$name.result; \
-	  else printf "%-10s %-22s %-6s %-6s %-8s\n" $$name - - - "NOT RUN"; fi; \
+	  else printf "%-12s %-22s %-6s %-6s %-8s\n" $$name - - - "NOT RUN"; fi; \
 	  grep -q " PASS " $(FORMAL_BUILD)/$$name.result 2> /dev/null || fail=1; \
 	done; exit $$fail
 
@@ -48,7 +49,7 @@ $(addprefix formal-run-,$(formal_names)): formal-run-%:
 	secs=$$(( $$(date +%s) - start )); \
 	result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(FORMAL_BUILD)/$*.log | tail -1); \
 	test -n "$$result" || result=TIMEOUT; \
-	printf "%-10s %-22s %-6s %-6s %-8s %4d s\n" $* "$$engine" "$$mode" "$${depth:--}" \
+	printf "%-12s %-22s %-6s %-6s %-8s %4d s\n" $* "$$engine" "$$mode" "$${depth:--}" \
 	  $$result $$secs > $(FORMAL_BUILD)/$*.result; \
 	test "$$result" = PASS
 

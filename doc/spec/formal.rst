@@ -38,13 +38,14 @@ take        cpd_take_formal          yices              prove   k = 2       3 s
 dbuf-own    cpd_dbuf_own_formal      yices              prove   k = 4       10 s
 pi-n60      cpd_outer_pi_formal      yices              bmc     40          7 s
 pi-n120     cpd_outer_pi_formal      yices              bmc     40          12 s
+inner-alpha cpd_inner_alpha_formal   yices              prove   k = 14      10 s
 =========== ======================== ================== ======= =========== ==========
 
-The RAMs of every harness are replaced by the stand-ins in dv/formal/stub,
+The RAMs in the harnesses are replaced by the stand-ins in dv/formal/stub,
 which keep the ports and read latency and return free (cpd_ram_1r1w) or zero
 (cpd_ram_sp) data, since no property depends on stored values. The
-inner-alpha proof of the alpha buffer schedule below runs on its own
-(``make formal-proof-inner_alpha``) and is not part of ``make formal``.
+inner-alpha proof also runs on its own (``make formal-proof-inner_alpha``),
+as the equivalence proof of mutant 7.
 
 Count buffer ownership
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -185,14 +186,23 @@ state.
 Alpha buffer schedule
 ^^^^^^^^^^^^^^^^^^^^^
 
-inner-alpha holds cpd_inner with data-free RAM stand-ins, since the
-property depends on the window schedule only. It tracks which alpha buffer
-entries have been written by the last chunk of a forward step and not yet
-read by the backward pass. It proves that a write enable held high (the
-fault of mutant 7 in the mutant table) would write only entries that no
-later read needs, and that every read finds an entry written since the last
-read, soft reset or i_rst_n. The forward recursion does not read the alpha
-buffer, so both versions write the same data and return the same data on
-every read, and the mutant would be equivalent at the ports of cpd_inner.
-The proof has not closed: abc pdr was stopped after 30 minutes at frame 26
-without a result.
+inner-alpha holds cpd_inner with the RAM stand-in and free-output engine
+stand-ins, since the property depends on the window schedule only. It
+tracks, at the ports of the alpha buffer, which entries have been written by
+the last chunk of a forward step and not yet read by the backward pass. It
+proves that a write enable held high (the fault of mutant 7 in the mutant
+table) would write only entries that no later read needs, and that every
+read finds an entry written since the last read, soft reset or i_rst_n. The
+forward recursion does not read the alpha buffer, so both versions write the
+same data and return the same data on every read, and the mutant is
+equivalent at the ports of cpd_inner. The engine stand-ins are assumed to end
+a phase only after the schedule has stopped, which a_done_after_run at the
+end of cpd_inner checks in every simulation of the real engines.
+
+The two token pipelines are 12 stages long, so the write and the read that
+reach the buffer in one cycle come from one cycle of the schedule. The helper
+invariant a_needed gives the needed entries from those two tokens alone
+(for window s at step j, the entries of window s below j and those of window
+s - 1 down to the backward step), and induction closes at k = 14, past the
+pipeline length. Three more invariants keep the schedule counters in range
+while a phase runs.

@@ -48,6 +48,9 @@ module cpd_inner_alpha_formal
 
   always_comb begin
     if (init_r) assume (!i_rst_n);
+    // The engine stand-ins end a phase only after the window schedule has
+    // stopped, which a_done_after_run of cpd_inner checks in simulation
+    assume (!(&u_inner.wr_last) || !u_inner.run_r);
   end
 
   // ---------------------------------------------------------------------------
@@ -65,10 +68,10 @@ module cpd_inner_alpha_formal
   logic                 wr_en;
   logic                 rd_en;
 
-  assign wr_en   = u_inner.alpha_wr_en;
-  assign rd_en   = u_inner.alpha_rd_en;
-  assign wr_addr = u_inner.fwd_d[FWD_REC].step[WB_ADDR_W-1:0];
-  assign rd_addr = u_inner.bwd_d[EXT_IN-1].step[WB_ADDR_W-1:0];
+  assign wr_en   = u_inner.u_alpha.i_wr_en;
+  assign rd_en   = u_inner.u_alpha.i_rd_en;
+  assign wr_addr = u_inner.u_alpha.i_wr_addr;
+  assign rd_addr = u_inner.u_alpha.i_rd_addr;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_srst) begin
@@ -83,5 +86,43 @@ module cpd_inner_alpha_formal
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) wr_en || !needed_r[wr_addr]);
   a_read_needed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) !rd_en || needed_r[rd_addr]);
+
+  // ---------------------------------------------------------------------------
+  // Helper invariants
+  // ---------------------------------------------------------------------------
+  // Both token pipelines are FWD_REC stages long, so the write and the read
+  // at the buffer come from one cycle of the schedule. Ahead of the forward
+  // token (window s, step j) the entries of window s below j are needed, and
+  // ahead of the backward token those of window s - 1 down to its own step.
+  tok_t                fwd;
+  tok_t                bwd;
+  logic [WB_DEPTH-1:0] needed;
+
+  assign fwd = u_inner.fwd_d[FWD_REC];
+  assign bwd = u_inner.bwd_d[EXT_IN-1];
+
+  always_comb begin
+    needed = '0;
+    for (int x = 0; x < WIN_LEN; x++) begin
+      if (fwd.valid && (5'(x) < fwd.step[4:0])) needed[{fwd.step[5], 5'(x)}] = 1'b1;
+      if (bwd.valid && ((5'(x) < bwd.step[4:0]) || ((5'(x) == bwd.step[4:0]) && bwd.first))) begin
+        needed[{bwd.step[5], 5'(x)}] = 1'b1;
+      end
+    end
+  end
+
+  logic [CHUNK_W-1:0] chunk_max;
+
+  assign chunk_max = CHUNK_W'((1 << int'(u_inner.m_code_r)) - 1);
+
+  always_comb begin
+    if (!init_r) begin
+      a_needed : assert (needed_r == needed);
+      a_run_busy : assert (!u_inner.run_r || u_inner.busy_r);
+      a_clear_busy : assert (!u_inner.clear_r || (u_inner.busy_r && !u_inner.run_r));
+      a_schedule_range :
+      assert (!u_inner.run_r || ((u_inner.slot_r <= u_inner.wins) && (u_inner.chunk_r <= chunk_max)));
+    end
+  end
 
 endmodule

@@ -347,6 +347,9 @@ module cpd_inner
   a_mode_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
       i_start |-> (16 << int'(i_m_code)) <= MAX_M);
+  // Engines end a phase after the schedule stops
+  a_done_after_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) !(&wr_last) || !run_r);
 `endif
 
 endmodule
