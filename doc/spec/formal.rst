@@ -26,19 +26,20 @@ The proofs run by ``make formal`` are listed in the following table. An
 induction proof (mode prove, engine smtbmc) is unbounded, and its depth is
 the induction length k. A bounded proof (mode bmc) holds only up to its
 depth. The run times were measured one proof at a time on an 8-core machine
-shared with other jobs, and include the model build.
+heavily loaded by other jobs, and include the model build. The whole target
+took 156 seconds.
 
 =========== ======================== ================== ======= =========== ==========
 Proof       Harness                  Engine             Mode    Depth       Run time
 =========== ======================== ================== ======= =========== ==========
-cwbuf-own   cpd_cwbuf_formal         yices              prove   k = 6       15 s
-ctl-order   cpd_ctl_order_formal     bitwuzla, --syn    prove   k = 2       43 s
+cwbuf-own   cpd_cwbuf_formal         yices              prove   k = 6       13 s
+ctl-order   cpd_ctl_order_formal     bitwuzla, --syn    prove   k = 2       72 s
 ctl-axil    cpd_ctl_axil_formal      yices              prove   k = 4       3 s
 take        cpd_take_formal          yices              prove   k = 2       3 s
-dbuf-own    cpd_dbuf_own_formal      yices              prove   k = 4       10 s
-pi-n60      cpd_outer_pi_formal      yices              bmc     40          7 s
-pi-n120     cpd_outer_pi_formal      yices              bmc     40          12 s
-inner-alpha cpd_inner_alpha_formal   yices              prove   k = 14      10 s
+dbuf-own    cpd_dbuf_own_formal      yices              prove   k = 4       7 s
+pi-n60      cpd_outer_pi_formal      yices              bmc     40          8 s
+pi-n120     cpd_outer_pi_formal      yices              bmc     40          11 s
+inner-alpha cpd_inner_alpha_formal   yices              prove   k = 14      38 s
 =========== ======================== ================== ======= =========== ==========
 
 The RAMs in the harnesses are replaced by the stand-ins in dv/formal/stub,
