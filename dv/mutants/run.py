@@ -11,7 +11,7 @@ import signal
 import subprocess
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
@@ -229,7 +229,9 @@ def main():
     times = {}
     started = time.monotonic()
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, status, number, seconds in pool.map(run_row, schedule(chosen, args.unit)):
+        futures = [pool.submit(run_row, row) for row in schedule(chosen, args.unit)]
+        for future in as_completed(futures):
+            row, status, number, seconds = future.result()
             if status == "survived" and row["id"] in proofs:
                 proof_log = os.path.join(build, f"m{row['id']}", "proof.log")
                 if run_proof(root, proofs[row["id"]][0], args.timeout, proof_log):
