@@ -272,9 +272,9 @@ module cpd_ctl_order_formal
       logic         [        TAG_W-1:0] after;
       logic         [  QUEUE_PTR_W-1:0] next_slot;
       next_slot = QUEUE_PTR_W'(j) + 1'b1;
-      offset = QUEUE_LEVEL_W'(QUEUE_PTR_W'(QUEUE_PTR_W'(j) - u_queue.rd_ptr_r));
-      entry  = u_queue.entry_r[j];
-      after  = next_tag_r[j] + TAG_W'(entry.is_cw);
+      offset    = QUEUE_LEVEL_W'(QUEUE_PTR_W'(QUEUE_PTR_W'(j) - u_queue.rd_ptr_r));
+      entry     = u_queue.entry_r[j];
+      after     = next_tag_r[j] + TAG_W'(entry.is_cw);
       if (offset < u_queue.level_r) begin
         if (entry.is_cw && ((entry.rec.cw_num != next_tag_r[j]) || (entry.rec.burst_num != '0))) begin
           queue_ok = 1'b0;
