@@ -21,8 +21,15 @@ from draw import read_table, write_table  # noqa: E402
 # or a watchdog prints none of these.
 BUILD_ERROR_RE = re.compile(
     r"(%Error: Exiting due to|%Error-[A-Z]+:|\.(cpp|h|c):\d+:\d+: error:|syntax error|"
-    r"I give up|error\(s\) during elaboration|No rule to make target)",
+    r"I give up|error\(s\) during elaboration|No rule to make target|%Error: 'make -C|"
+    r"fatal error: Killed signal)",
     re.MULTILINE)
+
+# A compiler killed for lack of memory, which says nothing of the mutant
+OUT_OF_MEMORY_RE = re.compile(r"fatal error: Killed signal", re.MULTILINE)
+
+# Memory a row may take at once, most of it one C++ compile of a large bench
+ROW_MEMORY = 3 << 30
 
 
 # -----------------------------------------------------------------------------
@@ -101,6 +108,11 @@ def classify(outcome, log_path):
     return "killed"
 
 
+def out_of_memory(log_path):
+    with open(log_path, encoding="utf-8", errors="replace") as handle:
+        return OUT_OF_MEMORY_RE.search(handle.read()) is not None
+
+
 def read_waivers(path):
     """Waived survivors by id. At most two may be waived, each with a reason."""
     waivers = {}
@@ -160,6 +172,17 @@ def usable_cores():
         return os.cpu_count() or 1
 
 
+def available_memory():
+    try:
+        with open("/proc/meminfo", encoding="utf-8") as handle:
+            for line in handle:
+                if line.startswith("MemAvailable:"):
+                    return int(line.split()[1]) * 1024
+    except OSError:
+        pass
+    return None
+
+
 def schedule(rows, units):
     """Rows in start order: by the position of their unit in the unit list,
     which names the slowest units first, then by id."""
@@ -201,9 +224,13 @@ def main():
         print("0 killed, 0 survived, 1 not run")
         return 1
 
-    # One row a core, each compiling with its share of the cores
+    # One row a core, as far as the free memory allows, each compiling with
+    # its share of the cores
     cores = usable_cores()
+    memory = available_memory()
     jobs = args.jobs if args.jobs > 0 else cores
+    if args.jobs <= 0 and memory is not None:
+        jobs = max(1, min(jobs, memory // ROW_MEMORY))
     settings = [f"SIM_JOBS={max(1, cores // jobs)}"]
     print(f"mutants: {len(chosen)} rows, {jobs} at a time on {cores} cores", flush=True)
 
@@ -222,6 +249,10 @@ def main():
         if status is None:
             status = classify(run_make(tree, row["test"].split(), args.timeout, log_path,
                                        settings), log_path)
+            if status == "build error" and out_of_memory(log_path):
+                shutil.rmtree(os.path.join(tree, "build"), ignore_errors=True)
+                status = classify(run_make(tree, row["test"].split(), args.timeout, log_path,
+                                           settings), log_path)
         shutil.rmtree(os.path.join(tree, "build"), ignore_errors=True)
         return row, status, number, time.monotonic() - start
 
