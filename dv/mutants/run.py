@@ -11,7 +11,7 @@ import signal
 import subprocess
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
@@ -21,8 +21,15 @@ from draw import read_table, write_table  # noqa: E402
 # or a watchdog prints none of these.
 BUILD_ERROR_RE = re.compile(
     r"(%Error: Exiting due to|%Error-[A-Z]+:|\.(cpp|h|c):\d+:\d+: error:|syntax error|"
-    r"I give up|error\(s\) during elaboration|No rule to make target)",
+    r"I give up|error\(s\) during elaboration|No rule to make target|%Error: 'make -C|"
+    r"fatal error: Killed signal)",
     re.MULTILINE)
+
+# A compiler killed for lack of memory, which says nothing of the mutant
+OUT_OF_MEMORY_RE = re.compile(r"fatal error: Killed signal", re.MULTILINE)
+
+# Memory a row may take at once, most of it one C++ compile of a large bench
+ROW_MEMORY = 3 << 30
 
 
 # -----------------------------------------------------------------------------
@@ -70,12 +77,12 @@ def apply(tree, row):
     return number, None
 
 
-def run_make(tree, targets, timeout, log_path):
+def run_make(tree, targets, timeout, log_path, settings=()):
     """Run each target in the copy, stopping at the first failure."""
     deadline = time.monotonic() + timeout
     with open(log_path, "w", encoding="utf-8") as log:
         for target in targets:
-            process = subprocess.Popen(["make", "--no-print-directory", target], cwd=tree,
+            process = subprocess.Popen(["make", "--no-print-directory", *settings, target], cwd=tree,
                                        stdout=log, stderr=subprocess.STDOUT,
                                        start_new_session=True)
             try:
@@ -99,6 +106,11 @@ def classify(outcome, log_path):
     if BUILD_ERROR_RE.search(text):
         return "build error"
     return "killed"
+
+
+def out_of_memory(log_path):
+    with open(log_path, encoding="utf-8", errors="replace") as handle:
+        return OUT_OF_MEMORY_RE.search(handle.read()) is not None
 
 
 def read_waivers(path):
@@ -153,6 +165,31 @@ def read_known(path):
     return known
 
 
+def usable_cores():
+    try:
+        return len(os.sched_getaffinity(0))
+    except AttributeError:
+        return os.cpu_count() or 1
+
+
+def available_memory():
+    try:
+        with open("/proc/meminfo", encoding="utf-8") as handle:
+            for line in handle:
+                if line.startswith("MemAvailable:"):
+                    return int(line.split()[1]) * 1024
+    except OSError:
+        pass
+    return None
+
+
+def schedule(rows, units):
+    """Rows in start order: by the position of their unit in the unit list,
+    which names the slowest units first, then by id."""
+    rank = {unit: position for position, unit in enumerate(units or [])}
+    return sorted(rows, key=lambda r: (rank.get(r["unit"], len(rank)), int(r["id"])))
+
+
 # -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
@@ -164,7 +201,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--unit", action="append", help="units to run (default all)")
     parser.add_argument("--id", action="append", help="mutant ids to run")
-    parser.add_argument("--jobs", type=int, default=int(os.environ.get("MUTANT_JOBS", "1")))
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("MUTANT_JOBS", "0")),
+                        help="rows run at once (default one a core)")
     parser.add_argument("--waivers", default="dv/mutants/waivers.txt")
     parser.add_argument("--known-failures", default="dv/known_failures.txt")
     parser.add_argument("--equivalent", default="dv/mutants/equivalent.txt")
@@ -186,6 +224,16 @@ def main():
         print("0 killed, 0 survived, 1 not run")
         return 1
 
+    # One row a core, as far as the free memory allows, each compiling with
+    # its share of the cores
+    cores = usable_cores()
+    memory = available_memory()
+    jobs = args.jobs if args.jobs > 0 else cores
+    if args.jobs <= 0 and memory is not None:
+        jobs = max(1, min(jobs, memory // ROW_MEMORY))
+    settings = [f"SIM_JOBS={max(1, cores // jobs)}"]
+    print(f"mutants: {len(chosen)} rows, {jobs} at a time on {cores} cores", flush=True)
+
     build = os.path.abspath(args.build_dir)
     os.makedirs(build, exist_ok=True)
     waivers = read_waivers(os.path.join(root, args.waivers))
@@ -199,14 +247,22 @@ def main():
         number, status = apply(tree, row)
         start = time.monotonic()
         if status is None:
-            status = classify(run_make(tree, row["test"].split(), args.timeout, log_path),
-                              log_path)
+            status = classify(run_make(tree, row["test"].split(), args.timeout, log_path,
+                                       settings), log_path)
+            if status == "build error" and out_of_memory(log_path):
+                shutil.rmtree(os.path.join(tree, "build"), ignore_errors=True)
+                status = classify(run_make(tree, row["test"].split(), args.timeout, log_path,
+                                           settings), log_path)
         shutil.rmtree(os.path.join(tree, "build"), ignore_errors=True)
         return row, status, number, time.monotonic() - start
 
     results = {}
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for row, status, number, seconds in pool.map(run_row, chosen):
+    times = {}
+    started = time.monotonic()
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = [pool.submit(run_row, row) for row in schedule(chosen, args.unit)]
+        for future in as_completed(futures):
+            row, status, number, seconds = future.result()
             if status == "survived" and row["id"] in proofs:
                 proof_log = os.path.join(build, f"m{row['id']}", "proof.log")
                 if run_proof(root, proofs[row["id"]][0], args.timeout, proof_log):
@@ -216,6 +272,7 @@ def main():
             elif status == "survived" and f"mutant-{row['id']}" in known:
                 status = "known"
             results[row["id"]] = status
+            times[row["id"]] = seconds
             print(f"{row['id']:>4} {row['unit']:<7} {row['file']}:{row['line']:<5} "
                   f"{status:<12} {seconds:6.1f} s  {row['test']}", flush=True)
             if number is not None and number != int(row["line"]):
@@ -231,7 +288,8 @@ def main():
 
     with open(os.path.join(build, "results.tsv"), "w", encoding="utf-8") as handle:
         for row in chosen:
-            handle.write(f"{row['id']}\t{row['unit']}\t{results[row['id']]}\n")
+            handle.write(f"{row['id']}\t{row['unit']}\t{results[row['id']]}\t"
+                         f"{times[row['id']]:.0f}\n")
 
     if args.prune:
         gone = {i for i, s in results.items() if s in ("build error", "line gone")}
@@ -246,7 +304,8 @@ def main():
     survived = sum(1 for s in results.values() if s == "survived")
     other = len(results) - killed - equivalent - waived - listed - survived
     print(f"{killed} killed, {equivalent} proved equivalent, {waived} waived, "
-          f"{listed} known survivors, {survived} survived, {other} not run")
+          f"{listed} known survivors, {survived} survived, {other} not run, "
+          f"{time.monotonic() - started:.0f} s")
     return 0 if killed + equivalent + waived + listed == len(results) else 1
 
 
