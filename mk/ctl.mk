@@ -4,8 +4,10 @@
 
 CTL_BUILD   := $(BUILD_DIR)/ctl
 CTL_TB_F    := dv/unit/ctl/ctl_tb.f
+# Every run of this bench takes well under a second, so it is compiled
+# without optimization, which halves the build.
 CTL_VFLAGS  := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-               --top-module cpd_ctl_tb +incdir+dv/unit/ctl -CFLAGS -O1 -j $(SIM_JOBS) $(SIM_VFLAGS)
+               --top-module cpd_ctl_tb +incdir+dv/unit/ctl -CFLAGS -O0 -j $(SIM_JOBS) $(SIM_VFLAGS)
 CTL_SRC     := $(wildcard rtl/pkg/*.sv rtl/ctl/*.sv rtl/ctl/*.f dv/unit/ctl/*)
 
 # Unit builds: default, MAX_M = 64 and EN_ACQ = 0

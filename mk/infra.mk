@@ -4,7 +4,7 @@
 
 RAM_BUILD      := $(BUILD_DIR)/infra/ram
 RAM_VFLAGS     := --binary --timing --assert -Wall -Wno-fatal --top-module cpd_ram_tb \
-                  -CFLAGS -O1 -j $(SIM_JOBS) $(SIM_VFLAGS)
+                  -CFLAGS -O0 -j $(SIM_JOBS) $(SIM_VFLAGS)
 
 TESTS += test-ram test-ram-macros
 

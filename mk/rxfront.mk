@@ -4,8 +4,10 @@
 
 RXF_BUILD  := $(BUILD_DIR)/rxfront
 RXF_BIN    := $(RXF_BUILD)/obj/cpd_rxfront_tb
+# Each case runs for well under a second, so the bench is compiled without
+# optimization.
 RXF_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDPARAM \
-              -CFLAGS -O1 -j $(SIM_JOBS) --top-module cpd_rxfront_tb $(SIM_VFLAGS)
+              -CFLAGS -O0 -j $(SIM_JOBS) --top-module cpd_rxfront_tb $(SIM_VFLAGS)
 RXF_SRC    := rtl/pkg/cpd_pkg.sv $(shell cat rtl/ingest/ingest.f rtl/track/track.f) \
               dv/unit/rxfront/cpd_rxfront_tb.sv
 RXF_INGEST := basic wrap ppm_pos ppm_neg m32 m64 m128 full winerr sat limit_low limit_high
