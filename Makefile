@@ -92,7 +92,7 @@ test:
 	rm -rf $(COV_DATA)
 	@mkdir -p $(COV_DATA)
 	$(PYTHON) dv/bin/run_tests.py --first '$(TESTS_FIRST)' --timeout $(TEST_TIMEOUT) \
-	  --known-failures dv/known_failures.txt \
+	  --known-failures dv/known_failures.txt --times dv/test_times.txt \
 	  --log-dir $(BUILD_DIR)/infra/tests -- $(TESTS)
 
 # -----------------------------------------------------------------------------

@@ -46,14 +46,67 @@ def run_target(target, timeout, log_dir):
             stderr=subprocess.STDOUT,
             start_new_session=True,
         )
-        try:
-            code = process.wait(timeout=timeout)
-            status = "pass" if code == 0 else f"exit {code}"
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            status = f"time-out after {timeout} s"
-    return target, status, time.monotonic() - start, log_path
+        # The child is reaped here with wait4, whose usage figures include
+        # every process below make, to give the CPU time of the target.
+        deadline = start + timeout
+        status = None
+        while status is None:
+            pid, code, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                code = os.waitstatus_to_exitcode(code)
+                status = "pass" if code == 0 else f"exit {code}"
+            elif time.monotonic() > deadline:
+                os.killpg(process.pid, signal.SIGKILL)
+                pid, code, usage = os.wait4(process.pid, 0)
+                status = f"time-out after {timeout} s"
+            else:
+                time.sleep(0.2)
+        process.returncode = code
+    cpu = usage.ru_utime + usage.ru_stime
+    return target, status, time.monotonic() - start, cpu, log_path
+
+
+def read_times(path):
+    times = {}
+    if not path or not os.path.exists(path):
+        return times
+    with open(path, encoding="utf-8") as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.split("#", 1)[0].strip()
+            if not line:
+                continue
+            fields = line.split()
+            try:
+                times[fields[0]] = float(fields[1])
+            except (IndexError, ValueError):
+                sys.exit(f"{path}:{number}: expected a target and its CPU seconds")
+    return times
+
+
+def estimate(target, times, owner):
+    if target in times:
+        return times[target]
+    fragment = owner.get(target)
+    peers = sorted(v for t, v in times.items() if owner.get(t) == fragment) or \
+        sorted(times.values()) or [0.0]
+    return peers[len(peers) // 2]
+
+
+TIMES_HEADER = """\
+# =============================================================================
+# test_times.txt : CPU seconds of each test target, longest first
+# =============================================================================
+#
+# The test runner starts the longest groups first from these figures. A run
+# writes its own figures to times.txt in its log folder, to replace these.
+"""
+
+
+def write_times(path, cpu_of):
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write(TIMES_HEADER)
+        for target, cpu in sorted(cpu_of.items(), key=lambda item: (-item[1], item[0])):
+            handle.write(f"{target:<40} {cpu:8.1f}\n")
 
 
 def run_group(group, timeout, log_dir):
@@ -98,6 +151,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("TEST_JOBS", "1")))
     parser.add_argument("--first", default="",
                         help="targets started ahead of the others, longest first")
+    parser.add_argument("--times", default="",
+                        help="CPU seconds of each target in an earlier run, to start the "
+                             "longest groups first")
     parser.add_argument("targets", nargs="*")
     args = parser.parse_args()
 
@@ -120,31 +176,37 @@ def main():
     for target in targets:
         groups.setdefault(family(target, owner), []).append(target)
 
-    # Long targets start first, so that they do not set the end of the run
+    # Long targets start first, so that they do not set the end of the run.
+    # After the named ones, groups go by their CPU time in an earlier run. A
+    # target missing from that list counts as the median of its fragment.
     first = [t for t in args.first.split() if t in targets]
+    times = read_times(args.times)
     ordered = sorted(groups.values(),
-                     key=lambda g: min((first.index(t) for t in g if t in first),
-                                       default=len(first)))
+                     key=lambda g: (min((first.index(t) for t in g if t in first),
+                                        default=len(first)),
+                                    -sum(estimate(t, times, owner) for t in g)))
 
+    cpu_of = {}
     start = time.monotonic()
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_group, g, args.timeout, args.log_dir) for g in ordered]
         results = (r for future in as_completed(futures) for r in future.result())
-        for target, status, seconds, log_path in results:
+        for target, status, seconds, cpu, log_path in results:
+            cpu_of[target] = cpu
             ok = status == "pass"
             if target in known:
                 if ok:
                     unexpected_pass.append(target)
-                    print(f"XPASS {target:<32} {seconds:7.1f} s  listed as a known failure")
+                    print(f"XPASS {target:<32} {seconds:7.1f} s {cpu:7.1f} s cpu  listed as a known failure")
                 else:
                     expected.append(target)
-                    print(f"XFAIL {target:<32} {seconds:7.1f} s  {status}: {known[target]}")
+                    print(f"XFAIL {target:<32} {seconds:7.1f} s {cpu:7.1f} s cpu  {status}: {known[target]}")
             elif ok:
                 passed.append(target)
-                print(f"PASS  {target:<32} {seconds:7.1f} s")
+                print(f"PASS  {target:<32} {seconds:7.1f} s {cpu:7.1f} s cpu")
             else:
                 failed.append(target)
-                print(f"FAIL  {target:<32} {seconds:7.1f} s  {status}, log {log_path}")
+                print(f"FAIL  {target:<32} {seconds:7.1f} s {cpu:7.1f} s cpu  {status}, log {log_path}")
                 for line in tail(log_path):
                     print(f"      | {line.rstrip()}")
             sys.stdout.flush()
@@ -153,7 +215,9 @@ def main():
         print(f"known failures that now pass: {' '.join(sorted(unexpected_pass))}")
     if expected:
         print(f"{len(expected)} expected failures: {' '.join(sorted(expected))}")
-    print(f"run time {time.monotonic() - start:.0f} s with {max(1, args.jobs)} jobs")
+    write_times(os.path.join(args.log_dir, "times.txt"), cpu_of)
+    print(f"run time {time.monotonic() - start:.0f} s with {max(1, args.jobs)} jobs, "
+          f"{sum(cpu_of.values()):.0f} s of CPU time")
     print(f"{len(passed) + len(unexpected_pass)} passed, {len(failed)} failed")
     return 1 if failed else 0
 
