@@ -44,6 +44,19 @@ COV_DATA     := $(COV_DIR)/data
 SIM_RUN       = SIM_NAME=$@ SIM_COV_DIR=$(COV_DATA) dv/bin/simrun
 SIM_ENV       = SIM_NAME=$@ SIM_COV_DIR=$(COV_DATA)
 
+# -----------------------------------------------------------------------------
+# Compiler cache
+# -----------------------------------------------------------------------------
+# Every Verilator build compiles the same run-time library, and a mutant
+# rebuilds a bench whose C++ has mostly not changed, so objects are cached in
+# the build folder where ccache is installed. The cache folder is passed on to
+# the make runs of the mutant trees.
+CCACHE := $(shell command -v ccache 2> /dev/null)
+ifneq ($(CCACHE),)
+export OBJCACHE   ?= $(CCACHE)
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
+endif
+
 # Unit fragments append to these
 TESTS        :=
 TESTS_FIRST  :=
