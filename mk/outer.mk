@@ -3,8 +3,12 @@
 # =============================================================================
 
 OUTER_BUILD  := $(BUILD_DIR)/outer
-OUTER_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1 -j $(SIM_JOBS) \
+OUTER_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(SIM_JOBS) \
                 $(SIM_VFLAGS)
+# The outer phase and interleaver runs take seconds and are compiled without
+# optimization. The sequencer bench runs for minutes and keeps -O1.
+OUTER_COPT   := -CFLAGS -O0
+DEC_COPT     := -CFLAGS -O1
 OUTER_RTL    := rtl/pkg/cpd_pkg.sv rtl/common/cpd_maxstar.sv rtl/common/cpd_ram_sp.sv \
                 rtl/common/cpd_ram_1r1w.sv $(shell cat rtl/outer/outer.f rtl/dec/dec.f)
 OUTER_DUMP   := PYTHONPATH=dv/model $(PYTHON) dv/model/dump_dec_case.py
@@ -31,7 +35,7 @@ outer-cases:
 
 test-outer: outer-cases
 	@mkdir -p $(OUTER_BUILD)/tb_outer
-	$(VERILATOR) $(OUTER_VFLAGS) --top-module tb_outer --Mdir $(OUTER_BUILD)/tb_outer \
+	$(VERILATOR) $(OUTER_VFLAGS) $(OUTER_COPT) --top-module tb_outer --Mdir $(OUTER_BUILD)/tb_outer \
 	  $(OUTER_RTL) dv/unit/outer/tb_outer.sv -o tb_outer
 	@fail=0; for c in $(OUTER_CASES); do \
 	  $(SIM_RUN) $(OUTER_BUILD)/tb_outer/tb_outer +case=$(OUTER_BUILD)/cases/$$c > $(OUTER_BUILD)/$$c.log 2>&1; \
@@ -51,7 +55,7 @@ TESTS += test-dec
 
 test-dec: outer-cases
 	@mkdir -p $(OUTER_BUILD)/tb_dec
-	$(VERILATOR) $(OUTER_VFLAGS) --top-module tb_dec --Mdir $(OUTER_BUILD)/tb_dec \
+	$(VERILATOR) $(OUTER_VFLAGS) $(DEC_COPT) --top-module tb_dec --Mdir $(OUTER_BUILD)/tb_dec \
 	  $(OUTER_RTL) dv/unit/dec/tb_dec.sv -o tb_dec
 	$(SIM_RUN) $(OUTER_BUILD)/tb_dec/tb_dec \
 	  +cases=$(subst $(eval) ,$(comma),$(addprefix $(OUTER_BUILD)/cases/,$(OUTER_DEC_CASES))) \
@@ -72,7 +76,7 @@ TESTS += test-pi-perm formal-pi
 test-pi-perm:
 	@for n in $(OUTER_PI_SIZES); do \
 	  mkdir -p $(OUTER_BUILD)/pi$$n; \
-	  $(VERILATOR) $(OUTER_VFLAGS) --top-module tb_pi_perm -GN=$$n -GF2=$$((210 % n)) \
+	  $(VERILATOR) $(OUTER_VFLAGS) $(OUTER_COPT) --top-module tb_pi_perm -GN=$$n -GF2=$$((210 % n)) \
 	    -GBANKS=$$((n / 30)) --Mdir $(OUTER_BUILD)/pi$$n $(OUTER_PI_FILES) \
 	    dv/formal/tb_pi_perm.sv -o tb_pi_perm > $(OUTER_BUILD)/pi$$n/build.log 2>&1 || exit 1; \
 	  $(SIM_RUN) $(OUTER_BUILD)/pi$$n/tb_pi_perm > $(OUTER_BUILD)/pi$$n/run.log 2>&1; \
