@@ -114,7 +114,7 @@ netlist-test-top:
 	$(TOP_MODEL) --case $(TOP_CASES)/$(NETLIST_CASE).json --out $(NETLIST_BUILD)/$(NETLIST_CASE)
 	test "$$(cat $(NETLIST_BUILD)/$(NETLIST_CASE)/build.txt)" = default
 	sed -e 's/^module cpd_top\b/module cpd_top_gate/' $(NETLIST_TOP) > $(NETLIST_BUILD)/cpd_top_gate.v
-	$(VERILATOR) $(filter-out -CFLAGS -O2 -j 0,$(TOP_VFLAGS)) -CFLAGS -O1 -j 3 \
+	$(VERILATOR) $(TOP_VBASE) -CFLAGS -O1 -j 3 \
 	  --x-initial unique --x-assign unique -Wno-MULTIDRIVEN -DSYNTHESIS \
 	  --Mdir $(NETLIST_BUILD)/sim_gate rtl/pkg/cpd_pkg.sv dv/netlist/cpd_top_netlist.sv \
 	  $(NETLIST_BUILD)/cpd_top_gate.v $(ASAP7_CELLS) $(NETLIST_MODELS) $(TOP_TB_FILES) -o cpd_tb_top

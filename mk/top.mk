@@ -12,9 +12,14 @@ TOP_TB_FILES := dv/tb/cpd_fe_bfm.sv dv/tb/cpd_axil_master.sv dv/tb/cpd_axis_sink
 # every instance of the 16 engines and 96 lane RAMs gave a coverage set-up
 # function of 10 MB of C++ and a build of over an hour of CPU time, so line
 # and branch figures come from the unit testbenches.
-TOP_VFLAGS   := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint \
-                -Wno-style --top-module cpd_tb_top -CFLAGS -O2 -j $(SIM_JOBS) \
-                --output-groups 12 $(SIM_XFLAGS) --coverage-user
+TOP_VBASE    := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint \
+                -Wno-style --top-module cpd_tb_top --output-groups 12 $(SIM_XFLAGS) \
+                --coverage-user
+# The optimization levels go to Verilator's make rules, not to -CFLAGS, which
+# would also apply to the set-up code. That code runs once and makes up 40% of
+# the C++, so it is compiled without optimization.
+TOP_COPT     := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+TOP_VFLAGS   := $(TOP_VBASE) $(TOP_COPT) -j $(SIM_JOBS)
 TOP_MODEL    := PYTHONPATH=dv/model $(PYTHON) -m cpd_model.top
 
 # -----------------------------------------------------------------------------
