@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS --top cpd_inner_alpha_formal cpd_pkg.sv cpd_maxstar.sv cpd_ram_1r1w.sv cpd_inner_pkg.sv cpd_inner_recur.sv cpd_inner_branch.sv cpd_inner_ext.sv cpd_inner_engine.sv cpd_inner.sv cpd_inner_alpha_formal.sv
+read_slang -D SYNTHESIS --top cpd_inner_alpha_formal cpd_pkg.sv cpd_maxstar.sv cpd_ram_1r1w.sv cpd_inner_pkg.sv cpd_inner_recur.sv cpd_inner_branch.sv cpd_inner_ext.sv cpd_inner_engine.sv cpd_inner_schedule.sv cpd_inner.sv cpd_inner_alpha_formal.sv
 prep -top cpd_inner_alpha_formal
 
 [files]
@@ -17,5 +17,6 @@ rtl/inner/cpd_inner_recur.sv
 rtl/inner/cpd_inner_branch.sv
 rtl/inner/cpd_inner_ext.sv
 rtl/inner/cpd_inner_engine.sv
+rtl/inner/cpd_inner_schedule.sv
 rtl/inner/cpd_inner.sv
 dv/formal/cpd_inner_alpha_formal.sv

@@ -65,10 +65,10 @@ module cpd_inner_alpha_formal
   logic                 wr_en;
   logic                 rd_en;
 
-  assign wr_en   = u_inner.alpha_wr_en;
-  assign rd_en   = u_inner.alpha_rd_en;
-  assign wr_addr = u_inner.fwd_d[FWD_REC].step[WB_ADDR_W-1:0];
-  assign rd_addr = u_inner.bwd_d[EXT_IN-1].step[WB_ADDR_W-1:0];
+  assign wr_en   = u_inner.u_schedule.alpha_wr_en;
+  assign rd_en   = u_inner.u_schedule.alpha_rd_en;
+  assign wr_addr = u_inner.u_schedule.fwd_d[FWD_REC].step[WB_ADDR_W-1:0];
+  assign rd_addr = u_inner.u_schedule.bwd_d[EXT_IN-1].step[WB_ADDR_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_srst) begin

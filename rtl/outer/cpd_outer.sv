@@ -35,131 +35,94 @@ module cpd_outer
   localparam int LANE_W = $clog2(LLR_LANES);
   localparam int STEP_W = 10;
   localparam int SLOT_W = 5;
-  localparam int CYC_W = 10;
   localparam int WIN_ADDR_W = $clog2(2 * WIN_LEN);
   localparam int BF_ADDR_W = 5;
   localparam int DEC_IDX_W = $clog2(DEC_WORD_W);
   localparam int PI_STATE_W = POS * (3 * (BANK_W + LLR_ROW_W + LANE_W) + LLR_BANKS * BANK_W);
 
-  // Stage of each step relative to its address cycle
+  // Read data reaches the engines this many cycles after its address
   localparam int ST_ROUTE = 1 + LLR_RD_LAT;
-  localparam int ST_FWD = ST_ROUTE + 2;
-  localparam int ST_BRD = ST_FWD;
-  localparam int ST_BWD = ST_BRD + 2;
-  localparam int ST_EXT = ST_BWD + 4;
-  localparam int ST_LAST = ST_EXT + 1;
 
   localparam logic [SM_W-1:0] SM_KNOWN = SM_W'(SM_KNOWN_NEG);
 
   typedef logic [ENGINES-1:0][POS-1:0][BANK_W-1:0] bank_map_t;
 
   // ---------------------------------------------------------------------------
-  // Phase control
+  // Phase control and stage pipeline
   // ---------------------------------------------------------------------------
-  typedef struct packed {
-    logic              fwd_valid;
-    logic [STEP_W-1:0] fwd_step;
-    logic              bwd_valid;
-    logic [STEP_W-1:0] bwd_step;
-    logic              sub_last;
-    logic [SLOT_W-1:0] slot;
-  } ctl_t;
+  logic                   busy;
+  logic                   load;
+  logic                   phase_end;
+  rate_e                  rate;
+  logic                   first;
+  logic                   dbuf_r;
+  logic  [    STEP_W-1:0] steps;
+  logic                   odd_cycle;
+  logic                   snap;
+  logic                   bwd_load;
+  logic                   addr_valid;
+  logic                   fwd_valid;
+  logic  [WIN_ADDR_W-1:0] fwd_addr;
+  logic                   bwd_rd_en;
+  logic  [WIN_ADDR_W-1:0] bwd_rd_addr;
+  logic                   binit_rd_en;
+  logic  [ BF_ADDR_W-1:0] binit_rd_idx;
+  logic                   bwd_valid;
+  logic                   bwd_last;
+  logic                   bwd_store;
+  logic  [ BF_ADDR_W-1:0] bwd_store_idx;
+  logic                   binit_nbr;
+  logic                   ext_valid;
+  logic  [    STEP_W-1:0] ext_step;
+  logic  [    SLOT_W-1:0] ext_win;
+  logic                   dec_flush;
+  logic                   rate23;
+  logic                   rate13;
 
-  logic               run_r;
-  logic  [ CYC_W-1:0] cyc_r;
-  rate_e              rate_r;
-  logic               first_r;
-  logic               dbuf_r;
-  logic  [STEP_W-1:0] steps;
-  logic  [SLOT_W-1:0] windows;
-  logic  [ CYC_W-1:0] cyc_end;
-  logic               phase_end;
-  logic               rate23;
-  logic               rate13;
+  cpd_outer_schedule u_schedule (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_srst         (i_srst),
+      .i_start        (i_start),
+      .i_rate         (i_rate),
+      .i_first_iter   (i_first_iter),
+      .o_busy         (busy),
+      .o_done         (o_done),
+      .o_load         (load),
+      .o_phase_end    (phase_end),
+      .o_rate         (rate),
+      .o_first_iter   (first),
+      .o_steps        (steps),
+      .o_odd          (odd_cycle),
+      .o_snap         (snap),
+      .o_bwd_load     (bwd_load),
+      .o_addr_valid   (addr_valid),
+      .o_fwd_valid    (fwd_valid),
+      .o_fwd_addr     (fwd_addr),
+      .o_bwd_rd_en    (bwd_rd_en),
+      .o_bwd_rd_addr  (bwd_rd_addr),
+      .o_binit_rd_en  (binit_rd_en),
+      .o_binit_rd_idx (binit_rd_idx),
+      .o_bwd_valid    (bwd_valid),
+      .o_bwd_last     (bwd_last),
+      .o_bwd_store    (bwd_store),
+      .o_bwd_store_idx(bwd_store_idx),
+      .o_binit_nbr    (binit_nbr),
+      .o_ext_valid    (ext_valid),
+      .o_ext_step     (ext_step),
+      .o_ext_win      (ext_win),
+      .o_dec_flush    (dec_flush)
+  );
 
-  always_comb begin
-    unique case (rate_r)
-      RATE_1_2: begin
-        steps   = STEP_W'(525);
-        windows = SLOT_W'(17);
-      end
-      RATE_2_3: begin
-        steps   = STEP_W'(700);
-        windows = SLOT_W'(22);
-      end
-      default: begin
-        steps   = STEP_W'(350);
-        windows = SLOT_W'(11);
-      end
-    endcase
-  end
-
-  assign rate23    = (rate_r == RATE_2_3);
-  assign rate13    = (rate_r == RATE_1_3);
-  assign cyc_end   = CYC_W'({windows + SLOT_W'(1), 5'd0}) + CYC_W'(ST_LAST - 1);
-  assign phase_end = run_r && (cyc_r == cyc_end);
+  assign o_busy = busy;
+  assign rate23 = (rate == RATE_2_3);
+  assign rate13 = (rate == RATE_1_3);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_srst) begin
-      run_r   <= 1'b0;
-      cyc_r   <= '0;
-      rate_r  <= RATE_1_3;
-      first_r <= 1'b0;
-      dbuf_r  <= 1'b0;
-    end else if (i_start && !run_r) begin
-      run_r   <= 1'b1;
-      cyc_r   <= '0;
-      rate_r  <= i_rate;
-      first_r <= i_first_iter;
-      dbuf_r  <= i_dbuf;
-    end else if (run_r) begin
-      cyc_r <= cyc_r + CYC_W'(1);
-      if (phase_end) begin
-        run_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
-      o_done <= 1'b0;
-    end else begin
-      o_done <= phase_end;
-    end
-  end
-
-  assign o_busy = run_r;
-
-  // Window slot n and sub-slot j of the address cycle
-  ctl_t              ctl;
-  logic [SLOT_W-1:0] slot;
-  logic [       4:0] sub;
-  logic [STEP_W-1:0] bwd_step;
-
-  assign slot     = SLOT_W'(cyc_r >> 5);
-  assign sub      = cyc_r[4:0];
-  assign bwd_step = {slot - SLOT_W'(1), ~sub};
-
-  always_comb begin
-    ctl.fwd_valid = run_r && (slot < windows) && (STEP_W'(cyc_r) < steps);
-    ctl.fwd_step  = STEP_W'(cyc_r);
-    ctl.bwd_valid = run_r && (slot != '0) && (slot <= windows) && (bwd_step < steps);
-    ctl.bwd_step  = bwd_step;
-    ctl.sub_last  = run_r && (sub == 5'd31);
-    ctl.slot      = slot;
-  end
-
-  ctl_t ctl_d[ST_LAST+1];
-
-  assign ctl_d[0] = ctl;
-
-  for (genvar k = 1; k <= ST_LAST; k++) begin : g_ctl_pipe
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n || i_srst) begin
-        ctl_d[k] <= '0;
-      end else begin
-        ctl_d[k] <= ctl_d[k-1];
-      end
+      dbuf_r <= 1'b0;
+    end else if (load) begin
+      dbuf_r <= i_dbuf;
     end
   end
 
@@ -188,13 +151,13 @@ module cpd_outer
   bank_map_t                                 fwd_bank;
   logic                                      fwd_advance;
 
-  assign fwd_advance = run_r && (!rate23 || cyc_r[0]);
+  assign fwd_advance = busy && (!rate23 || odd_cycle);
 
   cpd_outer_pi u_fwd_pi (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_init      (i_start && !run_r),
-      .i_stride3   (i_start && !run_r ? (i_rate != RATE_1_2) : (rate_r != RATE_1_2)),
+      .i_init      (load),
+      .i_stride3   (load ? (i_rate != RATE_1_2) : (rate != RATE_1_2)),
       .i_load      (1'b0),
       .i_load_state('0),
       .i_advance   (fwd_advance),
@@ -210,7 +173,7 @@ module cpd_outer
   // ---------------------------------------------------------------------------
   logic [POS-1:0] fwd_keep;
 
-  assign fwd_keep = keep_of(ctl.fwd_valid, cyc_r[0], rate13, rate23);
+  assign fwd_keep = keep_of(addr_valid, odd_cycle, rate13, rate23);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_srst) begin
@@ -251,7 +214,7 @@ module cpd_outer
   assign route_bank_d[0] = fwd_bank;
   assign route_lane_d[0] = fwd_lane;
   assign route_keep_d[0] = fwd_keep;
-  assign route_odd_d[0]  = rate23 && cyc_r[0];
+  assign route_odd_d[0]  = rate23 && odd_cycle;
 
   for (genvar k = 1; k <= ST_ROUTE; k++) begin : g_route_pipe
     always_ff @(posedge i_clk) begin
@@ -303,42 +266,15 @@ module cpd_outer
       if (e == ENGINES - 1) begin
         beta_nbr[e] = {3{SM_KNOWN}};
       end else begin
-        beta_nbr[e] = first_r ? '0 : beta0[e+1];
+        beta_nbr[e] = first ? '0 : beta0[e+1];
       end
     end
   end
 
-  // Each stage uses only some fields of the control word
-  /* verilator lint_off UNUSEDSIGNAL */
-  ctl_t              c_fwd;
-  ctl_t              c_brd;
-  ctl_t              c_bwd;
-  ctl_t              c_ext;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic              binit_rd_en;
-  logic              bwd_last;
-  logic              bwd_store;
-  logic              binit_nbr;
-  logic              dec_flush;
-  logic [SLOT_W-1:0] ext_win;
-
-  assign c_fwd = ctl_d[ST_FWD];
-  assign c_brd = ctl_d[ST_BRD];
-  assign c_bwd = ctl_d[ST_BWD];
-  assign c_ext = ctl_d[ST_EXT];
-
-  assign binit_rd_en = c_brd.sub_last && (c_brd.slot + SLOT_W'(1) < windows);
-  assign bwd_last = c_bwd.sub_last && (c_bwd.slot < windows);
-  assign bwd_store = c_bwd.sub_last && (c_bwd.slot != '0) && (c_bwd.slot <= windows);
-  assign binit_nbr = (c_bwd.slot + SLOT_W'(1) == windows);
-  assign ext_win = c_ext.slot - SLOT_W'(1);
-  assign dec_flush   = c_ext.sub_last && (c_ext.slot != '0) && (c_ext.slot <= windows)
-                     && (ext_win[0] || (c_ext.slot == windows));
-
   always_comb begin
     for (int e = 0; e < ENGINES; e++) begin
-      dec_en[e] = c_ext.bwd_valid;
-      if ((e == ENGINES - 1) && (c_ext.bwd_step >= steps - STEP_W'(2))) begin
+      dec_en[e] = ext_valid;
+      if ((e == ENGINES - 1) && (ext_step >= steps - STEP_W'(2))) begin
         dec_en[e] = 1'b0;
       end
     end
@@ -347,25 +283,25 @@ module cpd_outer
   for (genvar e = 0; e < ENGINES; e++) begin : g_engine
     cpd_outer_engine u_engine (
         .i_clk          (i_clk),
-        .i_first_iter   (first_r),
+        .i_first_iter   (first),
         .i_phase_end    (phase_end),
-        .i_fwd_load     (i_start && !run_r),
+        .i_fwd_load     (load),
         .i_alpha_init   (alpha_init[e]),
         .i_llr          (eng_llr[e]),
-        .i_fwd_valid    (c_fwd.fwd_valid),
-        .i_fwd_addr     (c_fwd.fwd_step[WIN_ADDR_W-1:0]),
-        .i_bwd_rd_en    (c_brd.bwd_valid),
-        .i_bwd_rd_addr  (c_brd.bwd_step[WIN_ADDR_W-1:0]),
+        .i_fwd_valid    (fwd_valid),
+        .i_fwd_addr     (fwd_addr),
+        .i_bwd_rd_en    (bwd_rd_en),
+        .i_bwd_rd_addr  (bwd_rd_addr),
         .i_binit_rd_en  (binit_rd_en),
-        .i_binit_rd_idx (BF_ADDR_W'(c_brd.slot + SLOT_W'(1))),
-        .i_bwd_valid    (c_bwd.bwd_valid),
+        .i_binit_rd_idx (binit_rd_idx),
+        .i_bwd_valid    (bwd_valid),
         .i_bwd_last     (bwd_last),
         .i_bwd_store    (bwd_store),
-        .i_bwd_store_idx(BF_ADDR_W'(c_bwd.slot - SLOT_W'(1))),
+        .i_bwd_store_idx(bwd_store_idx),
         .i_binit_nbr    (binit_nbr),
         .i_beta_nbr     (beta_nbr[e]),
         .i_dec_en       (dec_en[e]),
-        .i_dec_idx      (c_ext.bwd_step[DEC_IDX_W-1:0]),
+        .i_dec_idx      (ext_step[DEC_IDX_W-1:0]),
         .i_dec_flush    (dec_flush),
         .o_alpha_end    (alpha_end[e]),
         .o_beta0        (beta0[e]),
@@ -402,23 +338,21 @@ module cpd_outer
   logic      [       POS-1:0][   LANE_W-1:0] bwd_lane;
   logic      [       POS-1:0][LLR_ROW_W-1:0] bwd_row;
   bank_map_t                                 bwd_bank;
-  logic                                      bwd_load;
   logic                                      bwd_retreat;
 
   always_ff @(posedge i_clk) begin
-    if (sub == 5'd31) begin
+    if (snap) begin
       snap_r <= fwd_pi_state;
     end
   end
 
-  assign bwd_load    = run_r && (cyc_r >= CYC_W'(WIN_LEN)) && (sub == 5'(ST_EXT - 1));
-  assign bwd_retreat = run_r && !bwd_load && (!rate23 || !c_ext.bwd_step[0]);
+  assign bwd_retreat = busy && !bwd_load && (!rate23 || !ext_step[0]);
 
   cpd_outer_pi u_bwd_pi (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_init      (1'b0),
-      .i_stride3   (rate_r != RATE_1_2),
+      .i_stride3   (rate != RATE_1_2),
       .i_load      (bwd_load),
       .i_load_state(snap_r),
       .i_advance   (1'b0),
@@ -435,7 +369,7 @@ module cpd_outer
   logic [    POS-1:0]                     wr_keep;
   logic [ENGINES-1:0][POS-1:0][LLR_W-1:0] pos_data;
 
-  assign wr_keep = keep_of(c_ext.bwd_valid, c_ext.bwd_step[0], rate13, rate23);
+  assign wr_keep = keep_of(ext_valid, ext_step[0], rate13, rate23);
 
   always_comb begin
     for (int e = 0; e < ENGINES; e++) begin
@@ -516,11 +450,6 @@ module cpd_outer
       assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_keep[g] |-> $onehot(hit_bwd));
     end
   end
-
-  a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) i_start |-> !run_r);
-  a_done_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) o_done |=> !o_done);
 `endif
 
 endmodule
