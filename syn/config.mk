@@ -54,3 +54,11 @@ export CORE_UTILIZATION  ?= 40
 export PLACE_DENSITY     ?= 0.60
 export MACRO_PLACE_HALO   = 2 2
 
+# -----------------------------------------------------------------------------
+# Timing repair
+# -----------------------------------------------------------------------------
+# Repair after CTS runs from syn/pnr_hold.tcl without the stock buffer limit,
+# which small blocks beside RAM macros reach before their input ports are fixed
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(SYN_ROOT)/syn/pnr_hold.tcl
+
