@@ -10,8 +10,8 @@ PNR_CORES ?= 2
 # -----------------------------------------------------------------------------
 # Units under 40,000 cells are laid out whole. Larger units are laid out as
 # one replicated element with its control, from a wrapper in syn/.
-PNR_WHOLE    := cpd_chest cpd_seq cpd_ctl cpd_ingest cpd_track cpd_acq
-PNR_ELEMENTS := cpd_pnr_inner cpd_pnr_outer cpd_pnr_llr_bank cpd_pnr_cw_bank
+PNR_WHOLE    := cpd_chest cpd_seq cpd_ctl cpd_ingest cpd_track cpd_dbuf
+PNR_ELEMENTS := cpd_pnr_inner cpd_pnr_outer cpd_pnr_llr_bank cpd_pnr_cw_bank cpd_pnr_acq_fold
 
 # One inner engine is past 40,000 cells, so its blocks are also laid out alone
 PNR_BLOCKS   := cpd_inner_branch cpd_inner_recur cpd_inner_ext
@@ -25,6 +25,7 @@ PNR_FLIST_cpd_pnr_inner    := rtl/inner/inner.f syn/cpd_pnr_inner.sv
 PNR_FLIST_cpd_pnr_outer    := rtl/outer/outer.f syn/cpd_pnr_outer.sv
 PNR_FLIST_cpd_pnr_llr_bank := syn/cpd_pnr_llr_bank.sv
 PNR_FLIST_cpd_pnr_cw_bank  := syn/cpd_pnr_cw_bank.sv
+PNR_FLIST_cpd_pnr_acq_fold := rtl/ingest/ingest.f rtl/acq/acq.f syn/cpd_pnr_acq_fold.sv
 PNR_FLIST_cpd_inner_branch := rtl/inner/inner.f
 PNR_FLIST_cpd_inner_recur  := rtl/inner/inner.f
 PNR_FLIST_cpd_inner_ext    := rtl/inner/inner.f
