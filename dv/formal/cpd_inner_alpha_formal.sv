@@ -50,7 +50,7 @@ module cpd_inner_alpha_formal
     if (init_r) assume (!i_rst_n);
     // The engine stand-ins end a phase only after the window schedule has
     // stopped, which a_done_after_run of cpd_inner checks in simulation
-    assume (!(&u_inner.wr_last) || !u_inner.run_r);
+    assume (!(&u_inner.wr_last) || !u_inner.u_schedule.run_r);
   end
 
   // ---------------------------------------------------------------------------
@@ -98,8 +98,8 @@ module cpd_inner_alpha_formal
   tok_t                bwd;
   logic [WB_DEPTH-1:0] needed;
 
-  assign fwd = u_inner.fwd_d[FWD_REC];
-  assign bwd = u_inner.bwd_d[EXT_IN-1];
+  assign fwd = u_inner.u_schedule.fwd_d[FWD_REC];
+  assign bwd = u_inner.u_schedule.bwd_d[EXT_IN-1];
 
   always_comb begin
     needed = '0;
@@ -113,15 +113,18 @@ module cpd_inner_alpha_formal
 
   logic [CHUNK_W-1:0] chunk_max;
 
-  assign chunk_max = CHUNK_W'((1 << int'(u_inner.m_code_r)) - 1);
+  assign chunk_max = CHUNK_W'((1 << int'(u_inner.u_schedule.m_code_r)) - 1);
 
   always_comb begin
     if (!init_r) begin
       a_needed : assert (needed_r == needed);
-      a_run_busy : assert (!u_inner.run_r || u_inner.busy_r);
-      a_clear_busy : assert (!u_inner.clear_r || (u_inner.busy_r && !u_inner.run_r));
+      a_run_busy : assert (!u_inner.u_schedule.run_r || u_inner.u_schedule.busy_r);
+      a_clear_busy :
+      assert (!u_inner.u_schedule.clear_r || (u_inner.u_schedule.busy_r && !u_inner.u_schedule.run_r));
       a_schedule_range :
-      assert (!u_inner.run_r || ((u_inner.slot_r <= u_inner.wins) && (u_inner.chunk_r <= chunk_max)));
+      assert (!u_inner.u_schedule.run_r ||
+              ((u_inner.u_schedule.slot_r <= u_inner.u_schedule.wins) &&
+               (u_inner.u_schedule.chunk_r <= chunk_max)));
     end
   end
 
