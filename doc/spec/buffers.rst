@@ -179,6 +179,12 @@ The decoder takes codewords in the order they were filled, so half-buffers
 are freed in ring order. A release by abort or drop returns the pointer to
 the first half-buffer of the released codeword, so the ring stays in order.
 
+An abort or a burst start that falls on a payload beat takes priority over
+the beat, which is neither written nor allowed to claim. The release then
+returns exactly the half-buffers that the codeword holds, which are both
+halves once its second claim has been made. A second claim due in that beat
+is not made, so no half-buffer is left FILLING.
+
 Acceptance
 ^^^^^^^^^^
 

@@ -56,8 +56,9 @@ replaced by a data-free stand-in, since no property depends on the counts.
 Beats, header, abort, soft reset and i_rst_n are free. The decoder holds at
 most one codeword, from its take to its free, and reads counts only while it
 holds one. The estimate of a codeword arrives before the next codeword
-completes, and a burst start never falls on a payload beat, which the header
-and pad guarantee. The properties below are proved.
+completes. A burst start can fall on a payload beat, although the header
+and pad keep it from doing so in the block. The properties below are
+proved.
 
 ====================== ===================================================
 Property               Statement
@@ -79,6 +80,8 @@ a_claim_free,          A claim takes a free half, a release returns a
 a_release_filling,     filling one, and a free returns the oldest decoding
 a_free_decoding        codeword
 a_read_owned           The read select names the decoding codeword
+a_release_once,        A start or abort takes the beat of its cycle, so a
+a_no_claim_at_start    release never meets a claim
 a_full_offered         While any half is FULL, a descriptor is offered
 ====================== ===================================================
 

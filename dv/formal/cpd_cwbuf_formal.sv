@@ -46,7 +46,7 @@ module cpd_cwbuf_formal
       .o_hdr_ok       (),
       .o_hdr_corrected(),
       .o_hdr_mode     (),
-      .o_mode_valid   (mode_valid),
+      .o_mode_valid   (),
       .o_mode         (),
       .o_cw_accept    (),
       .o_cw_burst_num (),
@@ -117,8 +117,6 @@ module cpd_cwbuf_formal
     assume (!i_hb_free || held_r);
     assume ((i_cb_rd_en == '0) || held_r);
     assume (!(cw_done && pending_r && !i_est_valid));
-    // A burst start follows its header and pad, never a payload beat
-    assume (!(mode_valid && i_beat.valid && (i_beat.field == FIELD_PAYLOAD)));
   end
 
 

@@ -103,9 +103,14 @@ module cpd_cwbuf_fill
   logic                    second_first;
   logic                    live_now;
   logic                    drop_now;
+  logic                    stop_now;
   logic  [       HB_W-1:0] write_hb;
 
-  assign payload      = active_r && !i_abort && i_beat.valid && (i_beat.field == FIELD_PAYLOAD);
+  // A start or an abort takes the cycle from a payload beat. The beat then
+  // claims nothing, so the release covers exactly the halves already held,
+  // and a second-half claim due in that beat is never left filling.
+  assign stop_now     = i_abort || i_start;
+  assign payload      = active_r && !stop_now && i_beat.valid && (i_beat.field == FIELD_PAYLOAD);
   assign quarter      = seg_beat_r[1:0];
   assign seg_last     = (seg_beat_r == seg_beats(mode_r.m_code, seg_r[0]) - 1'b1);
   assign cw_first     = (seg_r == '0) && (seg_beat_r == '0);
@@ -302,6 +307,8 @@ module cpd_cwbuf_fill
   a_release_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
     !(o_release && o_claim && i_claim_ok));
+  a_no_claim_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) !(o_claim && stop_now));
   a_write_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
     !o_wr_en || (int'(o_wr_addr) < HALF_DEPTH));

@@ -116,12 +116,17 @@ class Stream:
         abort = int(index in self.abort_at)
         srst = int(index in self.srst_at)
         if beat is None:
-            self.lines.append(f"0 0 0 0 000 00000000 {abort} {self.fm[0]} {self.fm[1]:03x} {srst}")
+            self.lines.append(f"0 0 0 0 000 00000000 {abort} {self.fm[0]} {self.fm[1]:03x} {srst} 0")
         else:
             field, first, last, guard, word = beat
             self.lines.append(f"1 {field} {first} {last} {guard:03x} {word:08x} {abort} "
-                              f"{self.fm[0]} {self.fm[1]:03x} {srst}")
+                              f"{self.fm[0]} {self.fm[1]:03x} {srst} 0")
         return index
+
+    def force_start(self, index):
+        fields = self.lines[index].split()
+        fields[10] = "1"
+        self.lines[index] = " ".join(fields)
 
     def frame_symbols(self, field, count, slot=None):
         for _ in range(count):
@@ -220,6 +225,41 @@ class Scenario:
             self.codewords.append(record)
         if abort_after is None:
             self.events.append((record["last"] + 1, 3, "B"))
+        return number
+
+    def burst_cut_by_start(self, m, rate, count_minus1, sent, cut_symbol):
+        """Burst whose codeword sent-1 ends at the first beat of cut_symbol.
+
+        That beat carries a forced fill start, as if a new burst had begun
+        there. The start takes the beat, so the codeword claims nothing in it
+        and gives back the halves that it already holds.
+        """
+        order = 16 << m
+        ok, m, rate, count, number = self.header_only(header_code(m, rate, count_minus1))
+        assert ok
+        self.stream.frame_symbols("pad", 6)
+        starts, _ = segments(order)
+        for cw in range(sent):
+            counts = self.rng.integers(0, 16, (SYMBOLS[order], order))
+            guards = self.rng.integers(0, 12, SYMBOLS[order])
+            record = {"burst": number, "cw": cw, "m": m, "rate": rate, "counts": counts,
+                      "sd": int(counts.sum()), "sg": int(guards.sum()), "first": None,
+                      "second": None, "last": None, "cut": cw == sent - 1}
+            limit = cut_symbol if record["cut"] else SYMBOLS[order]
+            for symbol in range(limit):
+                index = self.stream.symbol(FIELD["payload"], counts[symbol], int(guards[symbol]))
+                if symbol == 0:
+                    record["first"] = self.first_beat_cycle(index, order)
+                if two_half(order, self.max_m) and symbol == starts[8]:
+                    record["second"] = self.first_beat_cycle(index, order)
+                record["last"] = index
+            if record["cut"]:
+                word = sum(int(counts[limit][j]) << (4 * j) for j in range(8))
+                index = self.stream.emit((FIELD["payload"], 1, 0, 0x1aa, word))
+                self.stream.force_start(index)
+                record["last"] = index
+                self.stream.idle(8)
+            self.codewords.append(record)
         return number
 
     def first_beat_cycle(self, guess, order):
@@ -455,12 +495,26 @@ def srst_scenario(max_m, seed):
     end = scenario.codewords[1]["last"] + 1
     for index in range(start, start + 4):
         fields = scenario.stream.lines[index].split()
-        fields[-1] = "1"
+        fields[9] = "1"
         scenario.stream.lines[index] = " ".join(fields)
     scenario.stream.srst_at.update(range(start, start + 4))
     scenario.events = [event for event in scenario.events if not start <= event[0] <= end]
     scenario.burst_with_payload(0, 2, 0)
     scenario.burst_with_payload(1, 1, 1)
+    return scenario
+
+
+def start_scenario(max_m, seed):
+    # Forced starts at the beat that claims the second half, and later in the
+    # second half, then traffic that needs every half-buffer back
+    big = 2 if max_m == 128 else 1
+    scenario = Scenario("start_claim", max_m, seed, density=0.9)
+    starts, _ = segments(16 << big)
+    scenario.burst_cut_by_start(big, 1, 3, 2, starts[8])
+    scenario.burst_cut_by_start(big, 2, 1, 1, starts[12] + 3)
+    scenario.burst_with_payload(big, 0, 1)
+    scenario.burst_with_payload(0, 2, 1)
+    scenario.burst_with_payload(big, 1, 0)
     return scenario
 
 
@@ -475,7 +529,8 @@ def main():
     scenarios += [fill_scenario(args.max_m, m, 10 + m) for m in modes]
     scenarios += [ring_scenario(args.max_m, 20), drop_scenario(args.max_m, 21),
                   abort_scenario(args.max_m, 22), same_cycle_scenario(args.max_m, 23, False),
-                  same_cycle_scenario(args.max_m, 23, True), srst_scenario(args.max_m, 24)]
+                  same_cycle_scenario(args.max_m, 23, True), srst_scenario(args.max_m, 24),
+                  start_scenario(args.max_m, 25)]
     names = []
     for scenario in scenarios:
         if args.only and scenario.name != args.only:

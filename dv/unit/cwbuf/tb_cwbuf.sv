@@ -271,6 +271,18 @@ module tb_cwbuf;
   end
 
   // ---------------------------------------------------------------------------
+  // Forced fill start
+  // ---------------------------------------------------------------------------
+  // A start in a payload beat cannot come from framing, so the bench forces
+  // it on the fill stage alongside the header decision.
+  logic start_force;
+
+  initial begin
+    start_force = 1'b0;
+    force u_cwbuf.u_fill.i_start = u_cwbuf.o_mode_valid || start_force;
+  end
+
+  // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
   initial begin
@@ -286,6 +298,7 @@ module tb_cwbuf;
     int           fm_bit;
     logic  [10:0] fm_word;
     int           srst_bit;
+    int           start_bit;
     string        leftover;
 
     errors      = 0;
@@ -317,7 +330,7 @@ module tb_cwbuf;
     rst_n <= 1'b1;
     while ($fscanf(
         stim_file,
-        "%d %d %d %d %h %h %d %d %h %d\n",
+        "%d %d %d %d %h %h %d %d %h %d %d\n",
         valid,
         field,
         sym_first,
@@ -327,8 +340,9 @@ module tb_cwbuf;
         abort_bit,
         fm_bit,
         fm_word,
-        srst_bit
-    ) == 10) begin
+        srst_bit,
+        start_bit
+    ) == 11) begin
       beat.valid     <= valid[0];
       beat.field     <= field_e'(field[2:0]);
       beat.sym_first <= sym_first[0];
@@ -339,12 +353,14 @@ module tb_cwbuf;
       fm_en          <= fm_bit[0];
       fm_mode        <= fm_word;
       srst           <= srst_bit[0];
+      start_force    <= start_bit[0];
       @(posedge clk);
       cycle <= cycle + 1;
     end
-    beat.valid <= 1'b0;
-    abort      <= 1'b0;
-    srst       <= 1'b0;
+    beat.valid  <= 1'b0;
+    abort       <= 1'b0;
+    srst        <= 1'b0;
+    start_force <= 1'b0;
     while (busy || takes < expected_takes) begin
       @(posedge clk);
       cycle <= cycle + 1;
