@@ -426,6 +426,10 @@ Offset  Name                    Increment
 A result is taken for output when the output stage starts its record. A
 codeword accepted while the soft reset runs is counted in CNT_CW_DISCARDED
 and not in CNT_CW_ACCEPTED.
+CNT_BURSTS counts a burst when the state machine enters HEADER, including a
+burst whose header is then cut short by a soft reset, loss of signal or a
+new start. Such a burst takes no burst number, because burst numbers count
+decoded headers only.
 CNT_CW_DROPPED adds the declared count less the codeword number of the
 dropped record. CNT_SYNCS and CNT_SYNC_MISSES stay zero in the EN_ACQ = 0
 build.

@@ -406,7 +406,7 @@ def run_live_epoch(scenario, epoch, specs):
     expected, truth, stats = scenario.assemble(epoch, specs, sent, stream, frames, controller)
     stats["events"] = int(stream.cycles.size)
     stats["win_errors"] = int(bad.sum()) if bad is not None else 0
-    stats["bursts"] = len(controller.burst_nums)
+    stats["bursts"] = len(frames)
     stats["syncs"] = syncs
     stats["misses"] = misses
     stats["new"] = news

@@ -105,6 +105,7 @@ class Flow:
     order:   list
     margin:  int
     dropped: list
+    begins:  dict
 
 
 class _Machine:
@@ -124,6 +125,7 @@ class _Machine:
         self.queue = []
         self.out_free = 0
         self.order = []
+        self.begins = {}
 
     def advance(self, now):
         progressed = True
@@ -169,6 +171,7 @@ class _Machine:
             return False
         end = self._output_end(begin, self.out_beats(key))
         self.out_free = end
+        self.begins[key] = begin
         if key[0] == "cw":
             self.codewords[key[1]].out_end = end
             self.dbuf_free[self.dbuf_of.pop(key[1])] = end
@@ -257,4 +260,4 @@ def simulate(codewords, event_records, max_m, out_rate=1.0, holds=(), out_beats=
             machine.queue.append((("cw", item), cycle))
     machine.advance(1 << 50)
     dropped = [cw for cw in codewords if cw.dropped]
-    return Flow(order=machine.order, margin=margin, dropped=dropped)
+    return Flow(order=machine.order, margin=margin, dropped=dropped, begins=machine.begins)

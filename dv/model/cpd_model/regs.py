@@ -368,7 +368,8 @@ def counter_commands(scenario, epoch, stats, checked):
     cmds.append(rd(ERROR, 0x2 if values["REC_OVERFLOW"] else 0, 0x2))
     decoded = values["CW_DECODED"]
     cmds.append(f"rdr {counter('DEC_BUSY'):03x} {1 if decoded else 0} {0x7FFFFFFF}")
-    cmds.append(rd(BURST_NUM, max(stats["bursts"] - 1, 0) + scenario.case.get(
+    # burst numbers count decoded headers, not starts
+    cmds.append(rd(BURST_NUM, max(len(stats["headers"]) - 1, 0) + scenario.case.get(
         "first_burst_num", 0), 0xFFFF))
     return cmds, values
 

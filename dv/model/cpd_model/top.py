@@ -273,7 +273,9 @@ class Scenario:
         expected, truth, stats = self.assemble(epoch, specs, sent, stream, frames, controller)
         stats["events"] = int(stream.cycles.size)
         stats["win_errors"] = int(bad.sum()) if bad is not None else 0
-        stats["bursts"] = len(controller.burst_nums)
+        # CNT_BURSTS counts every start followed into the header, also one
+        # that a soft reset or loss of signal cuts before its header is decoded
+        stats["bursts"] = len(frames)
         stats.update(records=expected, headers=controller.headers, specs=specs,
                      event_cycles=stream.cycles, bad_windows=bad)
         commands = self.epoch_commands(epoch, specs, starts, stats)
@@ -514,8 +516,10 @@ class Scenario:
                                     beats_of)
             order = flow.order
         else:
-            # Before the soft reset only the record in flight survives. The
-            # partial codeword it cuts is discarded with no record.
+            # Of the records queued before the soft reset, only those whose
+            # status beat has left by then are finished. A codeword still
+            # decoding or waiting is discarded and counted, and the partial
+            # codeword that the reset cuts is discarded with no record.
             cut = reset["cycle"]
             early = [cw for cw in codewords if cw.end < cut and cw.complete]
             late = [cw for cw in codewords if cw.start > cut]
@@ -530,6 +534,8 @@ class Scenario:
             beats = 0
             order = []
             for key in before:
+                if flow.begins[key] >= cut:
+                    break
                 order.append(key)
                 beats += beats_of(key)
                 if "after_beats" in reset and beats >= reset["after_beats"]:
