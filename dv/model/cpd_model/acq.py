@@ -489,7 +489,7 @@ def run_live_epoch(scenario, epoch, specs):
                                                frames, controller)
     stats["events"] = int(stream.cycles.size)
     stats["win_errors"] = int(bad.sum()) if bad is not None else 0
-    stats["bursts"] = len(controller.burst_nums)
+    stats["bursts"] = len(frames)
     stats["syncs"] = result.syncs
     stats["misses"] = result.misses
     stats["new"] = result.news

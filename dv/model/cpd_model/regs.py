@@ -371,7 +371,8 @@ def counter_commands(scenario, epoch, stats, checked):
     if scenario.case.get("busy_bounds"):
         low, high = busy_bounds(scenario, stats["records"])
     cmds.append(f"rdr {counter('DEC_BUSY'):03x} {low} {high}")
-    cmds.append(rd(BURST_NUM, max(stats["bursts"] - 1, 0) + scenario.case.get(
+    # burst numbers count decoded headers, not starts
+    cmds.append(rd(BURST_NUM, max(len(stats["headers"]) - 1, 0) + scenario.case.get(
         "first_burst_num", 0), 0xFFFF))
     return cmds, values
 
