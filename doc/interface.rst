@@ -197,7 +197,7 @@ Offset   Name         Access Reset        Description
 0x034    LOCK_THR     RW     0x00000200   Lock threshold
 0x038    LOS          RW     0x00000218   Loss-of-signal settings
 0x040    ACQ_DETECT   RW     0x00100020   Preamble detection settings
-0x044    ACQ_SYNC     RW     0x01900E7C   Sync marker settings
+0x044    ACQ_SYNC     RW     0x01900E74   Sync marker settings
 0x080    STATUS       RO     see below    Burst state, lock, half-buffers
 0x084    TIMEBASE     RO     0x00000000   Time base
 0x088    BURST_NUM    RO     0x00000000   Number of the current or last burst
@@ -343,7 +343,7 @@ Register   Bits   Field       Reset  Description
 ========== ====== =========== ====== ==========================================
 ACQ_DETECT 11:0   MIN         32     Least signal for a detection
 ACQ_DETECT 23:16  BG_MUL      16     Signal against background, in sixteenths
-ACQ_SYNC   7:0    FLOOR       124    Sync floor against the second epoch's
+ACQ_SYNC   7:0    FLOOR       116    Sync floor against the second epoch's
                                      signal, in 1/1024
 ACQ_SYNC   15:8   BG_MUL      14     Sync threshold against the background,
                                      in 1/1024

@@ -9,8 +9,8 @@ ACQ_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 ACQ_SRC    := $(shell cat rtl/acq/acq.f rtl/ingest/ingest.f rtl/track/track.f | grep -v '^//') \
               dv/unit/acq/tb_acq.sv dv/unit/acq/acq_tb.f
 ACQ_CASES  := ppm0 ppm_pos ppm_neg slip_pos slip_neg full8 nb0 bgonly miss srst reset winerr \
-              watch16 watch32 watch64 watch128 stop
-ACQ_LONG   := long16 long128
+              watch16 watch32 watch64 watch128 stop enable cut
+ACQ_LONG   := long16 long128 follow16 follow128
 ACQ_SEEDS  := 1 2 3 4
 ACQ_WATCH  := pay_m16_ns12_nb05 pay_m128_ns12_nb05 pay_m16_ns1_nb20 pay_m128_ns1_nb20 \
               trunc_m16_ns12_nb05 trunc_m128_ns12_nb05 trunc_m64_ns2_nb05 trunc_m32_ns1_nb20
@@ -40,7 +40,8 @@ $(addprefix test-acq-,$(ACQ_CASES) $(ACQ_WATCH)): test-acq-%: $(ACQ_BIN)
 	$(PYTHON) dv/unit/acq/acq_case.py check --case $* --out $(ACQ_BUILD)/cases/$*
 
 # -----------------------------------------------------------------------------
-# Long random payloads under the watch, several seeds
+# Long random payloads under the watch, and a new burst right after the
+# declared end of a burst, several seeds
 # -----------------------------------------------------------------------------
 $(addprefix test-acq-,$(ACQ_LONG)): test-acq-%: $(ACQ_BIN)
 	@set -e; for seed in $(ACQ_SEEDS); do \

@@ -63,7 +63,7 @@
 #define CPD_LOCK_THR_RESET            0x00000200u
 #define CPD_LOS_RESET                 0x00000218u
 #define CPD_ACQ_DETECT_RESET          0x00100020u
-#define CPD_ACQ_SYNC_RESET            0x01900E7Cu
+#define CPD_ACQ_SYNC_RESET            0x01900E74u
 #define CPD_TIMEBASE_RESET            0x00000000u
 #define CPD_BURST_NUM_RESET           0x00000000u
 #define CPD_CNT_CLEAR_RESET           0x00000000u

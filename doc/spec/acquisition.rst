@@ -78,10 +78,38 @@ symbols at the nominal rate. The second epoch is needed for the rate. A
 fold of one epoch finds a preamble that covers only part of it, but
 separates the rate hypotheses poorly.
 
-A fold starts in the window after the first cycle in which i_enable is
-sampled high after i_rst_n, the soft reset or a low i_enable. It also
-starts in the window after a sync miss, and in the window after the first
-cycle in which the field of cpd_track reads Payload.
+A fold starts in the window after the cycle given in the following table.
+The field and the running flag are those of the window descriptor of
+cpd_track (o_nco), which describe the symbol that holds tick 0 of the
+window. cpd_track presents the descriptor of window w in cycle w + 1,
+together with the events of that window, so a fold that starts on the
+field or the running flag begins two windows after the first window that
+shows it. The fold that starts on the Payload field is the watch of the
+New-preamble watch section.
+
+============================== ================================================
+Case                           Cycle
+============================== ================================================
+Enable                         First cycle with i_enable high after i_rst_n,
+                               the soft reset or a low i_enable
+Sync miss                      The cycle of o_sync_miss
+NCO stopped during the sync    First cycle after the preset in which the
+                               running flag is clear, when it comes before the
+                               frame pulse
+Payload                        First cycle after the frame pulse in which the
+                               field reads Payload
+Frame ended before the payload First cycle after the frame pulse in which the
+                               field reads None, when it comes before Payload
+============================== ================================================
+
+In the block, i_enable is high while CTRL.FT_EN is clear, whatever
+CTRL.ENABLE holds, because a preamble found during a payload must end that
+burst even when bursts are not followed. A write of CTRL.ENABLE therefore
+neither starts nor restarts a fold, and the fold that started at the end of
+i_rst_n or of the last soft reset runs on. Software that needs a known fold
+start writes ENABLE and SOFT_RESET together. When that write is accepted in
+cycle X, cpd_acq is held in reset in cycles X+1 to X+16 and the fold starts
+in window X+18.
 
 Peak search
 -----------
@@ -140,16 +168,21 @@ o_new_preamble 1     With o_acq_preset, for a preamble found during a
 
 The sync threshold is set at the preset as
 
-   Y = max(((S − S1)·i_sync_floor) div 1024, (B·i_sync_bg_mul) div 1024)
+   Y = max(((S − S1)·i_sync_floor + 7·B) div 1024, (B·i_sync_bg_mul) div 1024)
 
 saturated to 10 bits, where S1 is the signal S found at the end of the
-first epoch and S − S1 is taken as 0 when negative. The first term is a
-fraction of the signal expected over the marker. It takes the signal of the
-second epoch alone, which the preamble fills, because the first epoch may
-hold only part of it. The second term is a multiple of the background
-expected over the marker. With
-no background the second term is zero, and the first keeps a partial match
-one symbol early from passing.
+first epoch and S − S1 is taken as 0 when negative. The signal of the
+second epoch alone is taken, because the preamble fills the second epoch
+while the first may hold only part of it. B covers 18 slots over 256 symbols, so
+(7·B) div 1024 is the background expected in the 31 marker slots of one
+correlation (31/4608 is close to 7/1024).
+
+The first term places Y a fraction of the marker signal above the
+background, which every alignment of the correlation collects whether or
+not it meets the marker. The second term is a multiple of the background
+and sets Y when the measured signal is small, as after a detection on
+background alone. With no background the second term is zero, and the first
+keeps a partial match one symbol early from passing.
 
 Sync
 ----
@@ -189,31 +222,40 @@ which the time base reads u + 2. The window u + 2 then begins between slots
 begins in it or later, as the Acquisition preset section of the timing
 chapter requires. After the frame pulse the unit waits for the payload.
 
+The frame pulse does not restart the loop of cpd_track. Its integral, the
+error average A, the locked count and the gain stage run on from the
+preset, so the frame pulse by itself does not change o_lock.
+
 Sync miss
 ^^^^^^^^^
 
 When D(s) stays below Y for Sync symbols 0 to i_sync_window − 1,
 o_sync_miss is asserted in the cycle in which the time base reads v + 2,
 where v is the window in which the last of them is evaluated. A new fold
-starts in the next window. cpd_ctl counts the miss and
-stays in its search state. When the NCO of cpd_track stops before the sync
-is found, a new fold starts without an event.
+starts in the next window. cpd_ctl counts the miss and stays in its search
+state.
+
+When the NCO of cpd_track stops after the preset and before the frame pulse
+(loss of signal, or a stop from cpd_ctl), the sync search ends without a
+pulse. The new fold starts in the window after the first cycle whose window
+descriptor has the running flag clear. A sync that was found but whose
+frame pulse was still due is dropped in the same way.
 
 New-preamble watch
 ------------------
 
-The fold starts again, cleared, in the window after the first cycle in which
-the field of cpd_track reads Payload, so that no preamble energy of the
-current burst carries into it. It then runs as during the search. A
+The watch fold starts cleared on the Payload field (see Fold timing), so
+that no preamble energy of the current burst carries into it. It then runs
+as during the search. A
 preamble found by this fold is reported on o_new_preamble with its preset,
 unless the field has read None since the fold started, and cpd_ctl ends the
 burst with a truncated record. The unit then searches for the new burst's
 sync marker as after any preset.
 
 When the frame ends before its payload (a header error, a stop from
-cpd_ctl), the fold starts again in the window after the first cycle in
-which the field reads None. When a burst ends at its declared length, the
-watch that is running goes on as the search for the next burst.
+cpd_ctl), the fold starts again as the Fold timing section gives. When a
+burst ends at its declared length, the watch that is running goes on as the
+search for the next burst.
 
 Scrambling of the user data keeps regular data, all-zero data included,
 from producing the long runs of one PPM symbol that would look like a
@@ -292,17 +334,32 @@ Port            Width Default Meaning
 =============== ===== ======= =================================================
 i_det_min       12    32      Least signal S for a detection
 i_det_bg_mul    8     16      Signal against background E, in sixteenths
-i_sync_floor    8     124     Sync floor against S − S1, in 1/1024
-i_sync_bg_mul   8     14      Sync threshold against B, in 1/1024
+i_sync_floor    8     116     Sync margin against S − S1, in 1/1024
+i_sync_bg_mul   8     14      Least sync threshold against B, in 1/1024
 i_sync_window   10    400     Sync symbols searched after a preset
 =============== ===== ======= =================================================
 
-With the defaults, Y is about 28 at ns = 2, about half of the 53 photons
-expected in a full match. The floor rather than the background term sets Y
-up to about nb = 0.45, and keeps the Poisson tail of the background over 31
-slots below the threshold in the hundreds of evaluations of one search. The
-background term is twice the expected background of the 31 marker slots and
-takes over at high background.
+With the defaults, the first term lies a little below halfway between the
+expected match of the background alone and that of the full marker,
+because the full match spreads more widely than the background match. The
+correlation is evaluated up to about 300 times before the marker arrives,
+so Y must also lie far into the Poisson tail of the background match. The
+following table gives Y and the expected matches at two levels, as means
+over the 8 cases of each level in the watch set (see Acceptance results),
+taken from the reference.
+
+================== ===== ====================== ===================
+Link               Y     Background over marker Full marker match
+================== ===== ====================== ===================
+ns = 2, nb = 0.05  30    1.5                    59
+ns = 1, nb = 0.2   19.5  6.3                    31
+================== ===== ====================== ===================
+
+A threshold of half the marker signal alone, without the background, falls
+to about 14 at ns = 1 and nb = 0.2, and the background alone crosses it in
+most bursts before the marker arrives. The second term takes over from the
+first only when nb exceeds about 0.4·ns, or when the signal estimate is
+small.
 
 Timing budget
 -------------
@@ -347,6 +404,23 @@ background stretches of the same sets through the RTL.
 make test also sends one burst with 8,000 random payload symbols at
 M = 16, and one at M = 128, for each of 4 seeds at ns = 2 and nb = 0.05.
 The watch must report no new preamble in any of them.
+
+For the same seeds it sends one burst of one codeword at M = 16 and one at
+M = 128 that ends at its declared length, where the testbench stops the
+NCO as cpd_ctl does, followed 0 to 200 slots later by a new burst. The
+watch then runs on as the search with payload still in its bins. Every new
+burst was framed, with its preset between preamble symbols 262 and 293,
+which is within the span of the first acquisition. The fold is therefore
+not restarted at the end of a burst.
+
+Each fold start of the Fold timing section is checked through the preset
+that follows it, whose window and phase depend on the start window. The
+directed cases include i_enable low for 40 cycles during the first fold,
+and a burst that ends in its preamble after the preset, so that the NCO
+stops on loss of signal during the sync. In every framed burst the first
+Payload window must begin within the first 8 slots of payload symbol 0 of
+the sent timing. In the directed cases at ns = 2, o_lock must be set at
+the frame pulse and stay set for the 4 cycles after it.
 
 The watch set of make acq-acceptance covers M = 16, 32, 64 and 128 at
 ns = 1, 2, 4, 8 and 12, each with nb = 0.05 and 0.2. For each of these it

@@ -221,7 +221,6 @@ module cpd_acq_peak
   logic [EST_BG_W-1:0] est_bg_r;
   logic [  SUM4_W-1:0] peak_w_r;
   logic [  SUM4_W-1:0] signal_r;
-  logic [ TOTAL_W-1:0] bg_d_r;
   logic [ TOTAL_W-1:0] total_r2;
   logic [ TOTAL_W-1:0] total_r3;
   logic                bg_done_r;
@@ -245,7 +244,16 @@ module cpd_acq_peak
   assign unused_share = ^share[BG_SHIFT-1:0];
 
   localparam int PROD_W = MUL_W + EST_BG_W;
+  localparam int FLOOR_W = SUM4_W + MUL_W;
+  localparam int BGTHR_W = TOTAL_W + MUL_W;
+  localparam int MIDDLE_W = BGTHR_W + 1;
 
+  logic [ SUM4_W-1:0] added_r;
+  logic [BGTHR_W-1:0] marker_bg_r;
+  logic [BGTHR_W-1:0] bg_thr_r;
+
+  // The floor takes the signal of the second epoch alone, which the
+  // preamble fills, because the first may hold only part of it.
   always_ff @(posedge i_clk) begin
     logic [SUM4_W-1:0] signal;
     logic [PROD_W-1:0] level;
@@ -253,33 +261,28 @@ module cpd_acq_peak
     signal   = (EST_BG_W'(peak_w_r) > est_bg_r) ? peak_w_r - SUM4_W'(est_bg_r) : '0;
     level    = PROD_W'(i_det_bg_mul) * PROD_W'(est_bg_r);
     above_bg = (PROD_W'(signal) << 4) >= level;
-    signal_r <= signal;
-    bg_d_r   <= bg_r;
-    total_r3 <= total_r2;
-    detect_r <= (signal >= SUM4_W'(i_det_min)) && above_bg;
+    signal_r    <= signal;
+    added_r     <= (signal > i_base_signal) ? signal - i_base_signal : '0;
+    marker_bg_r <= BGTHR_W'(bg_r) * BGTHR_W'(MARKER_BG);
+    bg_thr_r    <= BGTHR_W'(bg_r) * BGTHR_W'(i_sync_bg_mul);
+    total_r3    <= total_r2;
+    detect_r    <= (signal >= SUM4_W'(i_det_min)) && above_bg;
   end
 
-  // Sync threshold
-  localparam int FLOOR_W = SUM4_W + MUL_W;
-  localparam int BGTHR_W = TOTAL_W + MUL_W;
-
-  // The floor takes the signal of the second epoch alone, which the
-  // preamble fills, because the first may hold only part of it.
-  logic [SUM4_W-1:0] added;
-
-  assign added = (signal_r > i_base_signal) ? signal_r - i_base_signal : '0;
-
+  // Sync threshold. The share of the marker signal goes on top of the
+  // background that every alignment collects, so that the margin over a
+  // background-only match does not shrink as the background grows.
   logic [SYNC_THR_W-1:0] sync_thr_r;
 
   always_ff @(posedge i_clk) begin
-    logic [FLOOR_W-1:0] floor;
-    logic [BGTHR_W-1:0] bg_thr;
-    logic [BGTHR_W-1:0] thr;
-    floor  = FLOOR_W'(added) * FLOOR_W'(i_sync_floor);
-    bg_thr = BGTHR_W'(bg_d_r) * BGTHR_W'(i_sync_bg_mul);
-    thr    = (BGTHR_W'(floor) > bg_thr) ? BGTHR_W'(floor) : bg_thr;
+    logic [ FLOOR_W-1:0] floor;
+    logic [MIDDLE_W-1:0] middle;
+    logic [MIDDLE_W-1:0] thr;
+    floor  = FLOOR_W'(added_r) * FLOOR_W'(i_sync_floor);
+    middle = MIDDLE_W'(floor) + MIDDLE_W'(marker_bg_r);
+    thr    = (middle > MIDDLE_W'(bg_thr_r)) ? middle : MIDDLE_W'(bg_thr_r);
     thr    = thr >> BG_SHIFT;
-    sync_thr_r <= (thr > BGTHR_W'((1 << SYNC_THR_W) - 1)) ? '1 : SYNC_THR_W'(thr);
+    sync_thr_r <= (thr > MIDDLE_W'((1 << SYNC_THR_W) - 1)) ? '1 : SYNC_THR_W'(thr);
   end
 
   // ---------------------------------------------------------------------------
@@ -309,7 +312,7 @@ module cpd_acq_peak
   assign o_total        = total_r3;
   assign o_sync_thr     = sync_thr_r;
   assign o_signal       = signal_r;
-  assign o_added        = added;
+  assign o_added        = added_r;
 
   // ---------------------------------------------------------------------------
   // Assertions

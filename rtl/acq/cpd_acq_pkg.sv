@@ -33,6 +33,9 @@ package cpd_acq_pkg;
   localparam int BG_SHARE = 57;
   localparam int BG_SHIFT = 10;
 
+  // Background of the 31 marker slots against B, in 1/1024 (31 / 4608)
+  localparam int MARKER_BG = 7;
+
   // ---------------------------------------------------------------------------
   // Settings
   // ---------------------------------------------------------------------------
@@ -42,7 +45,7 @@ package cpd_acq_pkg;
 
   localparam int DET_MIN_DEFAULT = 32;
   localparam int DET_BG_MUL_DEFAULT = 16;
-  localparam int SYNC_FLOOR_DEFAULT = 124;
+  localparam int SYNC_FLOOR_DEFAULT = 116;
   localparam int SYNC_BG_MUL_DEFAULT = 14;
   localparam int SYNC_WIN_DEFAULT = 400;
 

@@ -25,6 +25,7 @@ RATE_DELTAS   = (-6711, -5033, -3355, -1678, 0, 1678, 3355, 5033, 6711)
 HYP_RATES     = tuple(rx.NOMINAL_RATE + delta for delta in RATE_DELTAS)
 SEARCH_ORDER  = np.array(list(range(2, BINS)) + [0, 1])
 BG_SHARE      = 57
+MARKER_BG     = 7
 THRESHOLD_MAX = 1023
 WATCH_FIRST   = 4
 WATCH_SECOND  = 2
@@ -55,17 +56,18 @@ SETTLE         = 200
 # leaves open at the ports.
 FOLD_AFTER_WRITE = 1 + top.SRST_CYCLES + 1
 
-# The watch fold starts in the window after the first cycle in which the
-# field of cpd_track reads Payload. That cycle is taken to be the first
-# window whose tick-0 position lies in payload symbol 0.
-FIELD_DELAY = 0
+# cpd_track hands the descriptor of window w to cpd_acq in cycle w+1, with
+# the events of that window. A fold that starts on a field or on the
+# running flag therefore starts two windows after the first window that
+# shows it.
+DESCRIPTOR_DELAY = 1
 
 
 @dataclass
 class Settings:
     det_min:     int = 32
     det_bg_mul:  int = 16
-    sync_floor:  int = 124
+    sync_floor:  int = 116
     sync_bg_mul: int = 14
     sync_window: int = 400
 
@@ -185,7 +187,7 @@ class Fold:
                 phase = ((following - fold_start) * rate) % SYMBOL_NCO
                 phase = (phase - (search.bin << BIN_SHIFT)) % SYMBOL_NCO
                 added = max(search.signal - first.signal, 0)
-                threshold = max((added * settings.sync_floor) >> 10,
+                threshold = max((added * settings.sync_floor + search.background * MARKER_BG) >> 10,
                                 (search.background * settings.sync_bg_mul) >> 10)
                 return Preset(following, rate, phase, search.hyp, search.bin, search.signal,
                               first.signal, search.background,
@@ -334,7 +336,9 @@ def run_live_epoch(scenario, epoch, specs):
     watching = None
     syncs = misses = news = 0
     while True:
-        watch_end = watching.stop_cycle if watching is not None else None
+        watch_end = None
+        if watching is not None:
+            watch_end = watching.stop_cycle + DESCRIPTOR_DELAY
         burst_signal = 0
         if watching is not None:
             burst_signal = max(watching.preset.signal - watching.preset.first_signal, 0)
@@ -367,14 +371,16 @@ def run_live_epoch(scenario, epoch, specs):
         frame.preset = preset
         watching = None
         last_activity = max(last_activity, frame.stop_cycle)
-        # A miss ends the frame in window v+2 and the fold starts in v+3. A
-        # loss of signal in Sync restarts the fold in the window after the
-        # frame ends in the same way.
+        # A miss ends the frame in window v+2 and the fold starts in v+3.
+        # Any other stop_cycle is the first window that the NCO does not run.
         if frame.frame_cycle < 0:
             misses += int(frame.stop == rx.STOP_SYNC_MISS)
             scenario.log.append(f"no sync after the preset: stop {frame.stop} at cycle"
                                 f" {frame.stop_cycle}, best match {max(sync.matches or [0])}")
-            fold_start = frame.stop_cycle + 1
+            if frame.stop == rx.STOP_SYNC_MISS:
+                fold_start = frame.stop_cycle + 1
+            else:
+                fold_start = frame.stop_cycle + DESCRIPTOR_DELAY + 1
             continue
         syncs += 1
         frames.append(frame)
@@ -384,10 +390,10 @@ def run_live_epoch(scenario, epoch, specs):
             f" {sync.matches[-1]} after {len(sync.matches)} symbols; stop {frame.stop} at"
             f" cycle {frame.stop_cycle}, {len(frame.symbols)} symbols")
         if frame.payload_cycle >= 0:
-            fold_start = frame.payload_cycle + FIELD_DELAY + 1
+            fold_start = frame.payload_cycle + DESCRIPTOR_DELAY + 1
             watching = frame
         else:
-            fold_start = frame.stop_cycle + 1
+            fold_start = frame.stop_cycle + DESCRIPTOR_DELAY + 1
 
     if len(frames) != len(sent):
         raise SystemExit(f"{scenario.name}: the model follows {len(frames)} bursts of"

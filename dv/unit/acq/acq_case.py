@@ -28,6 +28,11 @@ FRAME_HIGH     = 19.0 + 0.75
 LONG_SYMBOLS   = 8000
 TRUNC_SYMBOLS  = (1500, 3000)
 TRUNC_GAP      = 200
+CUT_PREAMBLE   = 480
+CUT_GAP        = 600
+LOCK_HOLD      = 4
+NO_RESETS      = (0, 0, 0, 0, 0, 0)
+LOCK_CASES     = ("ppm0", "ppm_pos", "ppm_neg", "slip_pos", "slip_neg", "nb0", "stop")
 
 
 # -----------------------------------------------------------------------------
@@ -81,7 +86,7 @@ def build(case, seed):
     mode = 0
     count = 1
     tail = 2000
-    expect = {"frames": 1, "misses": 0, "new": 0, "resets": (0, 0, 0, 0)}
+    expect = {"frames": 1, "misses": 0, "new": 0, "resets": NO_RESETS}
     if case.startswith("pay_"):
         mode, link.ns, link.nb = level_case(case)
         link.ppm = float(rng.uniform(-50, 50))
@@ -100,7 +105,7 @@ def build(case, seed):
         second = burst(mode, payload(mode, rng, symbols=400),
                        gap=int(rng.integers(0, TRUNC_GAP)))
         bursts = [first, second]
-        expect = {"frames": 2, "misses": 0, "new": None, "resets": (0, 0, 0, 0)}
+        expect = {"frames": 2, "misses": 0, "new": None, "resets": NO_RESETS}
         tail = 256
     elif case == "ppm0":
         bursts = [burst(0, payload(0, rng, symbols=400))]
@@ -123,14 +128,24 @@ def build(case, seed):
         bursts = [burst(0, payload(0, rng, symbols=400))]
     elif case == "bgonly":
         bursts = [photon.Burst(sym_slots=np.full(4000, 20), pulse=np.full(4000, -1))]
-        expect = {"frames": 0, "misses": None, "new": 0, "resets": (0, 0, 0, 0)}
+        expect = {"frames": 0, "misses": None, "new": 0, "resets": NO_RESETS}
     elif case == "miss":
         bursts = [burst(0, payload(0, rng, symbols=400), marker=False)]
-        expect = {"frames": 0, "misses": None, "new": 0, "resets": (0, 0, 0, 0)}
+        expect = {"frames": 0, "misses": None, "new": 0, "resets": NO_RESETS}
     elif case.startswith("watch"):
         mode = {"watch16": 0, "watch32": 1, "watch64": 2, "watch128": 3}[case]
         link.ppm = float(rng.uniform(-50, 50))
         bursts = [burst(mode, payload(mode, rng, zero=True))]
+        tail = 256
+    elif case in ("follow16", "follow128"):
+        # A new burst right after the declared end of the first one
+        mode = 0 if case == "follow16" else 3
+        link.ppm = float(rng.uniform(-50, 50))
+        first = burst(mode, payload(mode, rng, symbols=code.symbols_per_cw(mode)), count=1)
+        second = burst(0, payload(0, rng, symbols=400), gap=int(rng.integers(0, TRUNC_GAP)))
+        bursts = [first, second]
+        expect = {"frames": 2, "misses": 0, "new": 0, "resets": NO_RESETS,
+                  "stop_symbols": code.symbols_per_cw(mode)}
         tail = 256
     elif case in ("long16", "long128"):
         mode = 0 if case == "long16" else 3
@@ -143,22 +158,32 @@ def build(case, seed):
         first = burst(3, payload(3, rng), count=4, keep=frame_symbols() + 1200)
         second = burst(0, payload(0, rng, symbols=400), gap=256)
         bursts = [first, second]
-        expect = {"frames": 2, "misses": 0, "new": 1, "resets": (0, 0, 0, 0)}
-    elif case in ("srst", "reset"):
+        expect = {"frames": 2, "misses": 0, "new": 1, "resets": NO_RESETS}
+    elif case in ("srst", "reset", "enable"):
         lead = 0
         bursts = [burst(0, payload(0, rng, symbols=400))]
-        pulse = (300, 16, 0, 0) if case == "srst" else (0, 0, 300, 4)
+        pulse = {"srst": (300, 16, 0, 0, 0, 0), "reset": (0, 0, 300, 4, 0, 0),
+                 "enable": (0, 0, 0, 0, 300, 40)}[case]
         expect = {"frames": None, "misses": None, "new": 0, "resets": pulse}
+    elif case == "cut":
+        # The first burst ends in its preamble after the preset, so the NCO
+        # stops on loss of signal during the sync search.
+        first = burst(0, payload(0, rng, symbols=400), keep=CUT_PREAMBLE)
+        second = burst(0, payload(0, rng, symbols=400), gap=CUT_GAP * FRAME_SLOTS)
+        bursts = [first, second]
+        expect = {"frames": 1, "misses": 0, "new": 0, "resets": NO_RESETS, "stops": 1}
     elif case.startswith("accept"):
         link.ppm = float(rng.uniform(-50, 50))
         bursts = [burst(0, payload(0, rng, symbols=200))]
         tail = 200
     elif case.startswith("bgaccept"):
         bursts = [photon.Burst(sym_slots=np.full(1500, 20), pulse=np.full(1500, -1))]
-        expect = {"frames": 0, "misses": None, "new": 0, "resets": (0, 0, 0, 0)}
+        expect = {"frames": 0, "misses": None, "new": 0, "resets": NO_RESETS}
         tail = 0
     else:
         raise SystemExit(f"unknown case {case}")
+    if case in LOCK_CASES:
+        expect["lock"] = True
     return rng, bursts, link, lead, mode, count, tail, expect
 
 
@@ -190,19 +215,20 @@ def generate(case, seed):
     if case == "winerr":
         stream.bad = rng.random(stream.cycles.size) < 0.2
     stream.count = count
+    stream.stop_symbols = expect.pop("stop_symbols", 0)
     return stream, mode, expect, link
 
 
 # -----------------------------------------------------------------------------
 # Files for the testbench
 # -----------------------------------------------------------------------------
-def write_case(out, stream, mode, settings, rng, resets=(0, 0, 0, 0)):
+def write_case(out, stream, mode, settings, rng, resets=NO_RESETS):
     os.makedirs(out, exist_ok=True)
     ncycles = stream.total_cycles + 64
     with open(os.path.join(out, "config.txt"), "w") as f:
         f.write(f"{ncycles} {ENABLE_CYCLE} {mode} {settings.det_min} {settings.det_bg_mul} "
                 f"{settings.sync_floor} {settings.sync_bg_mul} {settings.sync_window} "
-                f"{' '.join(str(r) for r in resets)} {stream.count}\n")
+                f"{' '.join(str(r) for r in resets)} {stream.count} {stream.stop_symbols}\n")
     stamps = photon.timestamp(stream.ticks)
     stamps = np.where(stream.bad, stamps ^ (1 << 7), stamps)
     with open(os.path.join(out, "events.txt"), "w") as f:
@@ -263,6 +289,27 @@ class FieldLog:
         return any(first <= c <= last and v == FIELD_NONE for c, v in self.changes)
 
 
+class FlagLog:
+    """Changes of a one-bit testbench signal, such as o_lock."""
+
+    def __init__(self, rows, kind):
+        self.changes = [(v[0], v[1]) for k, v in rows if k == kind]
+
+    def value(self, cycle):
+        current = 0
+        for c, v in self.changes:
+            if c > cycle:
+                break
+            current = v
+        return current
+
+    def first(self, after, value):
+        for c, v in self.changes:
+            if c > after and v == value:
+                return c
+        return None
+
+
 def truth_position(stream, cycle):
     return float(photon.slot_phase(stream, [cycle])[0])
 
@@ -270,17 +317,19 @@ def truth_position(stream, cycle):
 def check(stream, expect, settings, log_rows, ncycles, quiet=False):
     errors = []
     fields = FieldLog(log_rows)
+    locks = FlagLog(log_rows, "lock")
+    running = FlagLog(log_rows, "active")
     evs = [(k, v) for k, v in log_rows if k in ("preset", "frame", "found", "miss")]
     good = ~stream.bad
     events = acq_ref.Events(stream.cycles[good], stream.ticks[good] % TICKS_PER_WIN)
     fold_start = ENABLE_CYCLE + 1
-    srst_at, srst_len, rst_at, rst_len = expect["resets"]
-    if srst_len or rst_len:
-        fold_start = (srst_at + srst_len if srst_len else rst_at + rst_len) + 1
+    srst_at, srst_len, rst_at, rst_len, off_at, off_len = expect["resets"]
+    if srst_len or rst_len or off_len:
+        fold_start = max(srst_at + srst_len, rst_at + rst_len, off_at + off_len) + 1
     watch = False
     burst_signal = 0
     index = 0
-    frames = misses = news = 0
+    frames = misses = news = stops = 0
     report = []
     margins = {"payload": [], "preamble": []}
 
@@ -290,6 +339,9 @@ def check(stream, expect, settings, log_rows, ncycles, quiet=False):
             index += 1
             return evs[index - 1]
         return None
+
+    def peek():
+        return evs[index] if index < len(evs) else None
 
     while True:
         watch_end = None
@@ -327,6 +379,20 @@ def check(stream, expect, settings, log_rows, ncycles, quiet=False):
         if abs(diff) > PHASE_TOL and (slot - burst) / 20 < code.PREAMBLE_SYMS:
             errors.append(f"preset phase {phase / acq_ref.ONE_SLOT:.3f} against true {true_phase:.3f}")
 
+        # A stop of the NCO ends the sync and starts a new fold. A stop in
+        # the cycle of the frame pulse still gives the pulse.
+        stopped = running.first(cycle, 0)
+        got = peek()
+        if stopped is not None and (got is None or got[1][0] > stopped
+                                    or (got[0] == "frame" and got[1][0] == stopped)):
+            stops += 1
+            report.append(f"NCO stopped in cycle {stopped} during the sync")
+            fold_start = stopped + 1
+            watch = False
+            if got is None or got[0] != "frame" or got[1][0] != stopped:
+                continue
+        else:
+            stopped = None
         got = take()
         if got is None:
             errors.append("no frame or miss after the preset")
@@ -345,11 +411,24 @@ def check(stream, expect, settings, log_rows, ncycles, quiet=False):
             if not FRAME_LOW <= best <= FRAME_HIGH:
                 errors.append(f"frame pulse in cycle {frame_cycle} lies at slot {best:.3f} "
                               f"of marker symbol 31, not in 10 to 19")
+            if expect.get("lock"):
+                errors += lock_errors(locks, frame_cycle)
+            if stopped is not None:
+                continue
             restart = fields.first(frame_cycle, (FIELD_PAYLOAD, FIELD_NONE))
             if restart is None:
                 break
             watch = fields.value(restart) == FIELD_PAYLOAD
             fold_start = restart + 1
+            # The descriptor of a window comes a cycle after the window
+            if watch:
+                first = stream.burst_first[marks.index(best)] + frame_symbols() * FRAME_SLOTS
+                where = truth_position(stream, restart - 1) - first
+                report.append(f"watch from cycle {fold_start}, first Payload window at slot "
+                              f"{where:.3f} of payload symbol 0")
+                if not -PHASE_TOL <= where < TICKS_PER_WIN / 16 + PHASE_TOL:
+                    errors.append(f"first Payload window {restart - 1} lies at slot {where:.3f} "
+                                  f"of payload symbol 0, not in the first 8")
         elif got[0] == "miss":
             misses += 1
             report.append(f"sync miss in cycle {got[1][0]}")
@@ -365,6 +444,8 @@ def check(stream, expect, settings, log_rows, ncycles, quiet=False):
         errors.append(f"{misses} sync misses, expected {expect['misses']}")
     if expect["new"] is not None and news != expect["new"]:
         errors.append(f"{news} new-preamble reports, expected {expect['new']}")
+    if expect.get("stops") is not None and stops != expect["stops"]:
+        errors.append(f"{stops} NCO stops during the sync, expected {expect['stops']}")
     if expect["new"] is None:
         report.append(f"{news} new-preamble reports")
     for kind, values in margins.items():
@@ -374,6 +455,17 @@ def check(stream, expect, settings, log_rows, ncycles, quiet=False):
         for line in report:
             print(line)
     return errors
+
+
+def lock_errors(locks, frame_cycle):
+    """The frame pulse leaves the loop running, so o_lock does not fall with it."""
+    if not locks.value(frame_cycle):
+        return [f"o_lock is low at the frame pulse in cycle {frame_cycle}, so the case "
+                f"cannot show that the pulse leaves the lock average alone"]
+    fall = locks.first(frame_cycle, 0)
+    if fall is not None and fall <= frame_cycle + LOCK_HOLD:
+        return [f"o_lock falls in cycle {fall}, {fall - frame_cycle} cycles after the frame pulse"]
+    return []
 
 
 def watch_margins(results, burst_signal, margins):

@@ -24,6 +24,7 @@ HYP_DELTA     = (-6711, -5033, -3355, -1678, 0, 1678, 3355, 5033, 6711)
 RATES         = tuple(NOMINAL_RATE + d for d in HYP_DELTA)
 SEARCH_ORDER  = list(range(2, BINS)) + [0, 1]
 BG_SHARE      = 57
+MARKER_BG     = 7
 SYNC_TABLE    = (10, 15, 9, 3, 6, 2, 5, 9, 14, 15, 15, 12, 5, 4, 7, 13,
                  11, 7, 14, 3, 11, 7, 12, 13, 4, 10, 5, 14, 15, 3, 9, 3)
 CORR_SYMS     = 31
@@ -39,7 +40,7 @@ WATCH_SECOND  = 2
 class Settings:
     det_min:     int = 32
     det_bg_mul:  int = 16
-    sync_floor:  int = 124
+    sync_floor:  int = 116
     sync_bg_mul: int = 14
     sync_window: int = 400
 
@@ -138,7 +139,7 @@ def peak_search(bins, settings, end_window=0, base_signal=0, burst_signal=None, 
         detect = (search and WATCH_TOTAL * signal >= fold_total
                   and burst_mul * signal >= burst_signal)
     added = max(signal - base_signal, 0)
-    threshold = max((added * settings.sync_floor) >> 10,
+    threshold = max((added * settings.sync_floor + background * MARKER_BG) >> 10,
                     (background * settings.sync_bg_mul) >> 10)
     return Search(end_window, detect, h, b, peak, background, share, signal,
                   fold_total, added, min(threshold, 1023), search,

@@ -36,6 +36,7 @@ module tb_acq;
   logic                                   mode_valid;
   mode_t                                  mode;
   logic                                   srst;
+  logic                                   burst_stop;
 
   // ---------------------------------------------------------------------------
   // Front end and acquisition
@@ -98,7 +99,7 @@ module tb_acq;
       .i_lock_thr   (LOCK_LEVEL_W'(16'h0200)),
       .i_los_syms   (DARK_RUN_W'(24)),
       .i_los_level  (DARK_LEVEL_W'(2)),
-      .i_burst_stop (1'b0),
+      .i_burst_stop (burst_stop),
       .i_mode_valid (mode_valid),
       .i_mode       (mode),
       .i_acq_preset (acq_preset),
@@ -143,11 +144,34 @@ module tb_acq;
   );
 
   // ---------------------------------------------------------------------------
+  // Burst end at the declared length, as cpd_ctl gives it
+  // ---------------------------------------------------------------------------
+  int stop_symbols;
+  int payload_done;
+
+  always @(posedge clk) begin
+    int done;
+    if (!rst_n || acq_preset) begin
+      payload_done <= 0;
+      burst_stop   <= 1'b0;
+    end else begin
+      done = payload_done;
+      for (int k = 0; k < WIN_SLOTS; k++) begin
+        if (slot_valid[k] && slot_last[k] && (slot_field[k] == FIELD_PAYLOAD)) done++;
+      end
+      burst_stop   <= (stop_symbols > 0) && (payload_done < stop_symbols) && (done >= stop_symbols);
+      payload_done <= done;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Event log
   // ---------------------------------------------------------------------------
   int     log_fd;
   int     cycle;
   field_e last_field;
+  logic   last_lock;
+  logic   last_active;
 
   // The sync threshold is internal, taken by the correlator with the preset
   always @(posedge clk) begin
@@ -155,6 +179,14 @@ module tb_acq;
       if (field != last_field) begin
         $fdisplay(log_fd, "field %0d %0d", cycle, int'(field));
         last_field = field;
+      end
+      if (lock != last_lock) begin
+        $fdisplay(log_fd, "lock %0d %0d", cycle, int'(lock));
+        last_lock = lock;
+      end
+      if (nco.active != last_active) begin
+        $fdisplay(log_fd, "active %0d %0d", cycle, int'(nco.active));
+        last_active = nco.active;
       end
       if (acq_preset) begin
         $fdisplay(log_fd, "preset %0d 0x%08h 0x%08h %0d %0d", cycle, acq_rate, acq_phase,
@@ -178,7 +210,7 @@ module tb_acq;
     int           mcode;
     int           count;
     int           cfg          [       5];
-    int           resets       [       4];
+    int           resets       [       6];
     logic  [31:0] next_cycle;
     int           mask;
     logic  [19:0] ts           [FE_LANES];
@@ -188,7 +220,7 @@ module tb_acq;
     if (fd == 0) $fatal(1, "cannot open %s/config.txt", dir);
     rc = $fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
         ncycles,
         enable_cycle,
         mcode,
@@ -201,9 +233,12 @@ module tb_acq;
         resets[1],
         resets[2],
         resets[3],
-        count
+        resets[4],
+        resets[5],
+        count,
+        stop_symbols
     );
-    if (rc != 13) $fatal(1, "short config.txt");
+    if (rc != 16) $fatal(1, "short config.txt");
     $fclose(fd);
 
     log_fd = $fopen({dir, "/log.txt"}, "w");
@@ -225,6 +260,8 @@ module tb_acq;
     timebase          = '0;
     cycle             = -1;
     last_field        = FIELD_NONE;
+    last_lock         = 1'b0;
+    last_active       = 1'b0;
 
     rst_n             = 1'b0;
     repeat (4) @(posedge clk);
@@ -252,7 +289,8 @@ module tb_acq;
     for (int t = 0; t < ncycles; t++) begin
       cycle    = t;
       timebase = TIMEBASE_W'(t);
-      enable   = (t >= enable_cycle);
+      enable   = (t >= enable_cycle) && !((resets[5] > 0) && (t >= resets[4])
+                                          && (t < resets[4] + resets[5]));
       fe_valid = '0;
       if (next_cycle == 32'(t)) begin
         fe_valid = FE_LANES'(mask);

@@ -52,7 +52,7 @@ task automatic build_table();
   reg_table.push_back('{A_LOCK_THR, ACC_RW, 32'h200, 32'hFFFF});
   reg_table.push_back('{A_LOS, ACC_RW, 32'h218, 32'hFFF});
   reg_table.push_back('{A_ACQ_DETECT, ACC_RW, 32'h0010_0020, 32'h00FF_0FFF});
-  reg_table.push_back('{A_ACQ_SYNC, ACC_RW, 32'h0190_0E7C, 32'h03FF_FFFF});
+  reg_table.push_back('{A_ACQ_SYNC, ACC_RW, 32'h0190_0E74, 32'h03FF_FFFF});
   reg_table.push_back('{A_STATUS, ACC_RO, status_reset(), '0});
   reg_table.push_back('{A_BURST_NUM, ACC_RO, 32'h0, '0});
   reg_table.push_back('{A_CNT_CLEAR, ACC_WO, 32'h0, '0});
@@ -134,7 +134,7 @@ task automatic test_regs();
     fail("acquisition settings do not follow their registers");
   end
   u_axil.write(A_ACQ_DETECT, 32'h0010_0020);
-  u_axil.write(A_ACQ_SYNC, 32'h0190_0E7C);
+  u_axil.write(A_ACQ_SYNC, 32'h0190_0E74);
 
   // Write-only registers read zero
   u_axil.expect_read(A_FT_ARM, 32'h0);
