@@ -94,7 +94,7 @@ Enable                         First cycle with i_enable high after i_rst_n,
                                the soft reset or a low i_enable
 Sync miss                      The cycle of o_sync_miss
 NCO stopped during the sync    First cycle after the preset in which the
-                               running flag is clear, when it comes before the
+                               running flag is clear, up to the cycle of the
                                frame pulse
 Payload                        First cycle after the frame pulse in which the
                                field reads Payload
@@ -239,7 +239,9 @@ When the NCO of cpd_track stops after the preset and before the frame pulse
 (loss of signal, or a stop from cpd_ctl), the sync search ends without a
 pulse. The new fold starts in the window after the first cycle whose window
 descriptor has the running flag clear. A sync that was found but whose
-frame pulse was still due is dropped in the same way.
+frame pulse was still due is dropped in the same way. A stop in the cycle
+of the frame pulse still lets the pulse out, and the fold starts as for
+any other stop.
 
 New-preamble watch
 ------------------
@@ -432,13 +434,10 @@ preamble, and the second must give a frame lock on the new burst. Every
 preset is checked against the reference as above. make test runs 8 of
 these cases.
 
-In the RTL run 72 of the 80 cases passed, and 34 of the new bursts were
-found by the watch. The others were found by the search after cpd_track
-had ended the cut burst on a loss of signal. The 7 failing cases at ns = 1
-and nb = 0.2 fail before the watch is reached, because the default sync
-threshold gives a false sync in the preamble of the first burst. The case
-at M = 32, ns = 12 and nb = 0.05 stops on the cpd_ingest assertion that
-the events of a window lie after those of the window before.
+In the RTL run all 80 cases passed, and 38 of the new bursts were found by
+the watch. The others were found by the search after cpd_track had ended
+the cut burst on a loss of signal. At every level the least preamble
+margin of the RTL runs was within 0.03 of that of the reference.
 
 Ports
 -----

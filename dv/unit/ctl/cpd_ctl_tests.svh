@@ -98,7 +98,7 @@ task automatic test_regs();
 
   check_reset_values();
   expect_enables(ctrl_reset());
-  if (det_min !== 12'd32 || det_bg_mul !== 8'd16 || sync_floor !== 8'd124
+  if (det_min !== 12'd32 || det_bg_mul !== 8'd16 || sync_floor !== 8'd116
       || sync_bg_mul !== 8'd14 || sync_window !== 10'd400) begin
     fail("acquisition settings differ from their defaults");
   end
