@@ -207,8 +207,7 @@ netlists. The top-level test on the synthesized cpd_top netlist
 Tests, proofs and mutants expected to fail are listed in
 `dv/known_failures.txt`. The list below holds the misses, weaknesses and
 unbuilt parts. No entry is a known data corruption or hang of the block in
-its specified operating range, but the misses below keep this from being a
-release.
+its specified operating range.
 
 - The tracking target is missed in 2 of 220 runs of `make track-acceptance`,
   after two attempts at the loop: stress128 at seed 6 gives 0.041 slot (a
@@ -216,63 +215,38 @@ release.
   of about 0.027 slot), and shortacq16 at seed 4 gives 0.039 slot (the loop
   moves by about 0.13 slot within 80 symbols of the preset, for a cause not
   found). These are the best figures.
-- The whole cpd_top does not synthesize within the machine's 24 GiB, and
-  cpd_inner at full size ran out of memory in technology mapping, so paths
-  between units and across the 16 inner engines are not timed.
-- Layout is incomplete. Only cpd_seq, cpd_chest and cpd_ctl have finished
-  layouts (`make pnr`). The count-buffer bank
-  (`cpd_pnr_cw_bank`) fails clock tree synthesis: 361 port-to-register hold
-  paths reach -172 ps, because the clock tree is balanced to the macro clock
-  pins and its delay is far above the 50 ps minimum input delay, and hold
-  repair stops at the flow's buffer limit. One inner engine is 85,784 cells,
-  past the 40,000-cell limit of one layout, and was not laid out. The LLR
-  bank, the outer engine, cpd_ingest, cpd_track, cpd_acq and the decision
-  buffer were not laid out.
-- The gate-level top-level test has not run, because no cpd_top netlist
-  exists. The top-level testbench does not compile in Icarus, so that test
-  is set up in Verilator.
-- The record order proof (`make formal`, ctl-order) is undecided. Induction
-  and abc pdr ran for up to 38 minutes without a result, so `make formal`
-  fails and CI reports it as a known failure. The order is checked in every
-  simulation by the assertions a_start_order and a_send_order in cpd_ctl.
-- Mutant row 7 (cpd_inner) survives. Its equivalence proof
-  (`make formal-proof-inner_alpha`, abc pdr) was stopped at frame 26 after
-  about 30 minutes. Rows 21 and 23 are waived by written argument in
-  `dv/mutants/waivers.txt`, without an eqy proof, because the differences
-  are sequential.
-- At ns=1, nb=0.2 the default sync threshold lets the marker correlation
-  lock on the preamble, so 8 cases of the watch set fail
-  (`test-acq-pay_m16_ns1_nb20`, `test-acq-pay_m128_ns1_nb20`,
-  `test-acq-trunc_m32_ns1_nb20` in CI). The acquisition target at ns=2,
-  nb=0.05 is met.
+- The whole cpd_top did not finish synthesis on this machine (see
+  Synthesis), so paths between units and across the 16 inner engines are
+  not timed, and the gate-level top-level test (`make netlist-test-top`)
+  has not run.
+- Layout is incomplete (see Layout). One inner engine is 85,784 cells, past
+  the 40,000-cell limit of one layout, and was not laid out, nor were its
+  blocks.
+- Mutant row 7 (cpd_inner schedule) is proved equivalent by
+  `make formal-proof-inner_alpha` with the engines as free stand-ins that
+  end a phase only after the window schedule stops. That condition is the
+  assertion a_done_after_run, checked in every simulation of cpd_inner but
+  not proved with the real engines (induction at k = 24 did not finish).
+  Rows 21 and 23 are waived by written argument in `dv/mutants/waivers.txt`,
+  without an eqy proof, because the differences are sequential.
+- `test-acq-accept-subset` passes seed 3 with no margin: the unit bench's
+  reference receiver, which has no tracking loop, finds a best marker match
+  of 29 against a threshold of 29 at that seed's 37 ppm offset.
+- One acquisition unit run of the watch set at M=32, ns=12, nb=0.05 was
+  seen to stop on a cpd_ingest assertion during development of the sync
+  threshold change. The case passed in the final `make acq-acceptance`,
+  and the cause was not looked into.
 - A new burst whose signal is below about 0.4 times that of the current
   burst can be missed by the new-preamble watch, and then ends the current
   burst by loss of signal instead.
-- After a burst ends, the fold still holds payload events and can preset on
-  them. The model saw this after 4 burst ends, and each time the sync search
-  ended by loss of signal, but a burst arriving during such a search could
-  lose its preamble. This was reasoned, not shown.
-- In cpd_cwbuf_fill a burst start on a payload beat where a two-half
-  codeword claims its second half would release only the first half. The
-  framing prevents it (a header is followed by at least 16 pad beats), and
-  the ownership proof assumes it.
-- Line and branch coverage come from the unit testbenches. The top-level
-  simulators carry only the cover points, because line counters on every
-  instance made a top-level build take over an hour of CPU time.
-- `make coverage` has not run over a full `make test` of this release, and
-  a full `.ci/run` has not completed (see Testing). Cover points that no
-  scenario is meant to hit yet are soft reset in the search and sync states,
-  which need acquisition, and in the decoder's CRC and result phases.
-- The acquisition chapter leaves four timings open (the fold start after an
-  enable write, the start of the watch fold, the new fold after the NCO
-  stops in the sync, and whether the frame pulse resets the lock average).
-  The model and the RTL agree on one reading of each.
-- CNT_DEC_BUSY is checked only for its range at the top level, and the
-  interface chapter's description does not say that the overlapped final
-  CRC pass is not counted. The outcome of a soft reset while the output
-  stage has started the next record is left free and not tested.
-- Header errors and sync misses on the live acquisition path have no
-  top-level scenario.
+- CNT_DEC_BUSY is checked exactly only for its range. The live-path
+  scenarios bound it from below by the phase lengths and, at M=16 with the
+  output always ready, from above by the latency bound; the other
+  scenarios check only that it is positive. The outcome of a soft reset
+  while the output stage has started the next record is left free and not
+  tested.
+- A header in error because its M is above MAX_M is covered at the top
+  level only on the forced-timing path, not through acquisition.
 - cpd_outer and cpd_llrmem keep about 160 kbit in flops, because arrays of
   4,096 bits or less stay out of macros, which makes each over 500,000
   cells.
