@@ -91,6 +91,7 @@ class Codeword:
     end:        int
     complete:   bool
     iterations: int = 8
+    accept:     int = -1
     halves:     list = field(default_factory=list)
     accepted:   bool = False
     dropped:    bool = False
@@ -105,6 +106,7 @@ class Flow:
     order:   list
     margin:  int
     dropped: list
+    began:   dict = field(default_factory=dict)
 
 
 class _Machine:
@@ -124,6 +126,7 @@ class _Machine:
         self.queue = []
         self.out_free = 0
         self.order = []
+        self.began = {}
 
     def advance(self, now):
         progressed = True
@@ -168,6 +171,7 @@ class _Machine:
         if begin > now:
             return False
         end = self._output_end(begin, self.out_beats(key))
+        self.began[key] = begin
         self.out_free = end
         if key[0] == "cw":
             self.codewords[key[1]].out_end = end
@@ -208,7 +212,9 @@ def simulate(codewords, event_records, max_m, out_rate=1.0, holds=(), out_beats=
         arrivals.append((cw.start, 1, "claim", index))
         if halves_needed(cw.m_code, max_m) == 2:
             arrivals.append((cw.mid, 1, "claim", index))
-        arrivals.append((cw.end, 0, "end" if cw.complete else "abort", index))
+        # acceptance, the cycle after the last beat, ahead of the estimate
+        accept = cw.end if cw.accept < 0 or not cw.complete else cw.accept
+        arrivals.append((accept, 0, "end" if cw.complete else "abort", index))
     for cycle, key in event_records:
         arrivals.append((cycle, 2, "event", key))
     arrivals.sort(key=lambda item: (item[0], item[1]))
@@ -222,7 +228,9 @@ def simulate(codewords, event_records, max_m, out_rate=1.0, holds=(), out_beats=
             machine.queue.append((item, cycle))
             continue
         cw = codewords[item]
-        if cw.dropped or cw.burst in dropped_bursts:
+        # A drop takes the claiming codeword and the later ones of its burst,
+        # never one whose last beat has arrived.
+        if cw.dropped or (kind == "claim" and cw.burst in dropped_bursts):
             cw.dropped = True
             continue
         if kind == "claim":
@@ -257,4 +265,4 @@ def simulate(codewords, event_records, max_m, out_rate=1.0, holds=(), out_beats=
             machine.queue.append((("cw", item), cycle))
     machine.advance(1 << 50)
     dropped = [cw for cw in codewords if cw.dropped]
-    return Flow(order=machine.order, margin=margin, dropped=dropped)
+    return Flow(order=machine.order, margin=margin, dropped=dropped, began=machine.began)

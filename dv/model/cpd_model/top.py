@@ -118,6 +118,8 @@ class Scenario:
         self.dense = case.get("dense_cycles", [])
         self.log = []
         self.discarded = {}
+        self.drop_margin = 1 << 40
+        self.srst_margin = 1 << 40
 
     def rng(self, *parts):
         return photon.named_rng("/".join([self.seed] + [str(p) for p in parts]))
@@ -301,6 +303,12 @@ class Scenario:
         per = code.symbols_per_cw(spec.m_code) * code.m_of(spec.m_code) * 5 // 32
         return starts[burst][0] + FRAME_CYCLES + (index + 1) * per + offset
 
+    def counter_clear(self, epoch):
+        for action in self.actions:
+            if action.get("op") == "counter_clear" and action.get("epoch", 0) == epoch:
+                return action["cycle"]
+        return None
+
     def soft_reset(self, epoch):
         for action in self.actions:
             if action.get("op") == "soft_reset" and action.get("epoch", 0) == epoch:
@@ -408,6 +416,15 @@ class Scenario:
                 checked["WIN_ERRORS"] = stats["win_errors"]
             if epoch in self.discarded:
                 checked["CW_DISCARDED"] = self.discarded[epoch]
+            clear = self.counter_clear(epoch)
+            if clear is not None:
+                # Counters restart at the clear. The event counters are left
+                # out, because events arrive in nearly every cycle.
+                assert not self.case.get("counters"), "counter checks after a clear"
+                checked = {"BURSTS": sum(1 for index in stats["headers"]
+                                         if starts[index][0] > clear)}
+                for name, times in stats["times"].items():
+                    checked[name] = sum(count for cycle, count in times if cycle > clear)
             for name, value in checked.items():
                 cmds.append(f"rd {counter(name):03x} {value:08x} ffffffff 0")
             if self.case.get("counters") or self.case.get("register_test"):
@@ -444,7 +461,11 @@ class Scenario:
             return ["# hard reset in mid-traffic", f"at {action['cycle']}"]
         if op == "read":
             return [f"at {action['cycle']}",
-                    f"rd {action['addr']:03x} {action['value']:08x} {action['mask']:08x} 0"]
+                    f"rd {action['addr']:03x} {action['value']:08x} {action['mask']:08x}"
+                    f" {action.get('resp', 0)}"]
+        if op == "counter_clear":
+            return ["# counter clear", f"at {action['cycle']}",
+                    f"wr {regs.CNT_CLEAR:03x} 00000001 0"]
         if op == "busy_mark":
             return [f"at {action['cycle']}", f"busy_mark {counter('DEC_BUSY'):03x}"]
         if op == "busy_check":
@@ -494,7 +515,7 @@ class Scenario:
                     burst=number, number=index, m_code=m_code, rate_code=rate_code,
                     start=start_cycle, mid=symbols[per // 2].end_cycle,
                     end=symbols[-1].end_cycle + ESTIMATE_DELAY, complete=True,
-                    iterations=self.iter_max)
+                    iterations=self.iter_max, accept=symbols[-1].end_cycle + 1)
                 cw.truth_last = photon.slot_cycle(stream, last_slot, end=True)
                 cw.estimate = estimate
                 cw.counts = counts
@@ -543,15 +564,19 @@ class Scenario:
             after = [k for k in flow.order if self.key_cycle(k, codewords, events) > cut]
             beats = 0
             order = []
-            for key in before:
-                order.append(key)
-                beats += beats_of(key)
-                if "after_beats" in reset and beats >= reset["after_beats"]:
-                    break
+            if reset.get("hold_previous"):
+                order = self.hold_previous(reset, before, flow, codewords, beats_of)
+            else:
+                for key in before:
+                    order.append(key)
+                    beats += beats_of(key)
+                    if "after_beats" in reset and beats >= reset["after_beats"]:
+                        break
             discarded = sum(1 for k in before if k[0] == "cw" and k not in order)
             self.discarded[epoch] = discarded
             self.log.append(f"epoch {epoch}: soft reset discards {discarded} accepted codewords")
             order += after
+        self.drop_margin = min(self.drop_margin, flow.margin)
         self.log.append(f"epoch {epoch}: drop margin {flow.margin} cycles,"
                         f" {len(flow.dropped)} codewords dropped")
 
@@ -616,7 +641,15 @@ class Scenario:
         for number, (_, _, users) in enumerate(sent):
             for index, user in enumerate(users):
                 truth[f"data_b{number}_c{index}"] = np.packbits(user)
+        trunc_keys = [k for k in order if k[0] == "trunc" and k[1] not in dropped_bursts]
         stats = {
+            "times": {
+                "CW_ACCEPTED": [(cw.end, 1) for cw in codewords if cw.accepted],
+                "CW_DROPPED": [(self.key_cycle(k, codewords, events), frames[k[1]].mode[2] - k[2])
+                               for k in order if k[0] == "drop"],
+                "TRUNCATED": [(self.key_cycle(k, codewords, events), 1) for k in trunc_keys],
+                "HDR_FAILED": [(cycle, 1) for cycle, key in events if key[0] == "hdr"],
+            },
             "accepted": sum(1 for cw in codewords if cw.accepted),
             "dropped": sum(frames[b].mode[2] - n for (kind, b, n) in
                            [k for k in order if k[0] == "drop"]),
@@ -625,6 +658,32 @@ class Scenario:
             "overflow": lost,
         }
         return out, truth, stats
+
+    def hold_previous(self, reset, before, flow, codewords, beats_of):
+        """Records that leave when a soft reset follows a codeword's last slot.
+
+        The reset comes while the last codeword accepted before it is still
+        decoding, so that codeword and every record behind it are discarded.
+        The records ahead of it leave, and the output is held inside the last
+        of them, which is then in flight when the reset starts and must be
+        finished intact. The two margins say how far the flow timing is from
+        either outcome.
+        """
+        cut = reset["cycle"]
+        words = [k for k in before if k[0] == "cw"]
+        position = before.index(words[-1]) if words else len(before)
+        kept = before[:position]
+        if kept:
+            target = kept[-1]
+            inside = beats_of(target) // 2 if target[0] == "cw" else beats_of(target)
+            reset["after_beats"] = sum(beats_of(k) for k in kept[:-1]) + inside
+            held = flow.began.get(target, cut) + inside / max(self.ready / 1000.0, 1e-3)
+            self.srst_margin = min(self.srst_margin, int(cut - held))
+        if words:
+            result = codewords[words[-1][1]].result_at
+            if result >= 0:
+                self.srst_margin = min(self.srst_margin, result - cut)
+        return list(kept)
 
     def latency_limit(self, specs, cw):
         """Latency bound of a codeword, 0 where none is checked.
