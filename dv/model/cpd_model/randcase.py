@@ -1,0 +1,344 @@
+# =============================================================================
+# randcase.py : constrained-random top-level cases from a seed
+# =============================================================================
+
+import argparse
+import json
+import math
+import os
+import random
+import sys
+
+from . import code
+from . import regs
+from . import top
+
+# -----------------------------------------------------------------------------
+# Limits
+# -----------------------------------------------------------------------------
+# Cycles on air of one case, gaps included, which bounds its run time
+AIR_BUDGET   = 110000
+BURSTS       = (2, 5)
+MODE_WEIGHTS = (5, 3, 2, 1)
+LEAD_CYCLES  = 400
+SYNC_CYCLES  = (code.PREAMBLE_SYMS + code.SYNC_SYMS) * code.FRAME_SLOTS // 8
+FRAME_CYCLES = top.FRAME_CYCLES
+
+# The flow model in buffers.py times the decoder and the output only
+# roughly. A draw whose drop or soft-reset outcome lies closer than these
+# margins to that timing is thrown away and drawn again.
+DROP_MARGIN  = 1500
+SRST_MARGIN  = 800
+ATTEMPTS     = 8
+
+
+def cw_cycles(m_code):
+    return code.symbols_per_cw(m_code) * code.m_of(m_code) * 5 // 32
+
+
+# -----------------------------------------------------------------------------
+# Bursts
+# -----------------------------------------------------------------------------
+def draw_bursts(rng, top_code):
+    count = rng.randint(*BURSTS)
+    reserve = SYNC_CYCLES + FRAME_CYCLES + cw_cycles(0)
+    budget = AIR_BUDGET - LEAD_CYCLES
+    bursts = []
+    for index in range(count):
+        last = index == count - 1
+        left = budget - reserve * (count - index - 1)
+        spec = {}
+        if index > 0:
+            roll = rng.random()
+            if roll < 0.4:
+                spec["gap_slots"] = 0
+            elif roll < 0.8:
+                spec["gap_slots"] = rng.randint(256, 4000)
+            else:
+                spec["gap_slots"] = rng.randint(4000, 40000)
+            spec["gap_slots"] = min(spec["gap_slots"], 8 * (left - reserve))
+        gap = spec.get("gap_slots", 0) // 8
+        room = left - gap - SYNC_CYCLES - FRAME_CYCLES
+
+        modes = [m for m in range(top_code + 1) if cw_cycles(m) <= room]
+        m_code = rng.choices(modes, weights=[MODE_WEIGHTS[m] for m in modes])[0]
+        rate_code = rng.randrange(3)
+        most = max(1, min(4, room // cw_cycles(m_code)))
+        # The last burst is always whole and in order. A cut last burst ends
+        # on loss of signal after the event file has ended, where the model
+        # stops.
+        roll = rng.random()
+        kind = "normal"
+        if not last and roll < 0.12:
+            kind = "header_error"
+        elif not last and roll < 0.27:
+            kind = "truncated"
+
+        spec.update(m_code=m_code, rate_code=rate_code, codewords=rng.randint(1, most))
+        sent = spec["codewords"]
+        if kind == "header_error":
+            sent = 0
+            spec["codewords"] = rng.randint(1, 8)
+            spec["sent"] = 0
+            roll = rng.random()
+            if roll < 0.6:
+                spec["header_flip"] = sorted(rng.sample(range(code.HEADER_BITS), 2))
+            elif roll < 0.8 or top_code == 3:
+                spec["rate_code"] = 3
+            else:
+                spec["m_code"] = 3
+        elif kind == "truncated":
+            spec["codewords"] = rng.randint(1, 8)
+            whole = rng.randint(0, min(spec["codewords"], most) - 1)
+            cut = 0.0 if rng.random() < 0.2 else round(rng.uniform(0.1, 0.9), 2)
+            if whole == 0 and cut == 0.0:
+                cut = 0.5
+            sent = round(whole + cut, 2)
+            spec["sent"] = sent
+        elif rng.random() < 0.15:
+            spec["header_flip"] = [rng.randrange(code.HEADER_BITS)]
+        if kind != "header_error" and rng.random() < 0.1:
+            # forced mode over a header that is in error
+            spec["forced_mode"] = [m_code, rate_code, spec["codewords"]]
+            spec["header_flip"] = sorted(rng.sample(range(code.HEADER_BITS), 2))
+
+        used = gap + SYNC_CYCLES + FRAME_CYCLES + math.ceil(sent) * cw_cycles(m_code)
+        budget -= used
+        spec["kind"] = kind
+        bursts.append(spec)
+    return bursts
+
+
+def timeline(bursts):
+    """Approximate first payload cycle of every burst, and the end of the air."""
+    now = LEAD_CYCLES
+    firsts = []
+    for spec in bursts:
+        now += spec.get("gap_slots", 0) // 8 + SYNC_CYCLES + FRAME_CYCLES
+        firsts.append(now)
+        sent = spec["codewords"] if spec.get("sent", -1) < 0 else spec["sent"]
+        now += int(sent * cw_cycles(spec["m_code"]))
+    return firsts, now
+
+
+def complete_codewords(bursts):
+    """(burst, codeword) of every codeword that arrives whole."""
+    out = []
+    for index, spec in enumerate(bursts):
+        if spec["kind"] == "header_error":
+            continue
+        sent = spec["codewords"] if spec.get("sent", -1) < 0 else int(spec["sent"])
+        out += [(index, number) for number in range(sent)]
+    return out
+
+
+# -----------------------------------------------------------------------------
+# Host actions
+# -----------------------------------------------------------------------------
+def soft_reset(rng, bursts, firsts):
+    """A soft reset a random time after a codeword's last slot, or None."""
+    whole = complete_codewords(bursts)
+    choices = list(whole)
+    rng.shuffle(choices)
+    for burst, number in choices:
+        spec = bursts[burst]
+        high = 3000
+        sent = spec["codewords"] if spec.get("sent", -1) < 0 else spec["sent"]
+        if (burst, number + 1) not in whole and burst + 1 < len(bursts):
+            # The reset drops the pending start, so the next burst must be
+            # armed again well before its start.
+            tail = (sent - number - 1) * cw_cycles(spec["m_code"])
+            follow = bursts[burst + 1].get("gap_slots", 0) // 8 + SYNC_CYCLES
+            high = min(high, int(tail) + follow - 700)
+        if high < 40:
+            continue
+        offset = rng.randint(40, high)
+        return {"op": "soft_reset", "after_cw": [burst, number, offset], "hold_previous": True}
+    return None
+
+
+def register_read(rng, build, case, burst):
+    """One read whose value the register map fixes in the middle of a payload."""
+    en_acq, max_m = top.BUILDS[build]
+    ctrl = top.CTRL_ENABLE | top.CTRL_FT_EN | (case.get("iter_max", 8) << 8)
+    if case.get("early_stop"):
+        ctrl |= top.CTRL_ES_EN
+    reads = [
+        (regs.STATUS, 4, regs.STATUS_STATE | regs.STATUS_SRST_ACTIVE, 0),
+        (regs.BURST_NUM, burst, 0xFFFF, 0),
+        (regs.ID, regs.ID_VALUE, 0xFFFFFFFF, 0),
+        (regs.VERSION, regs.version(en_acq, max_m), 0xFFFFFFFF, 0),
+        (regs.CTRL, ctrl, 0xFFFFFFFF & ~top.CTRL_FM_EN, 0),
+        (regs.ERROR, 0, 0x3, 0),
+        (regs.LOOP_GAIN, 0x00000B09, 0xFFFFFFFF, 0),
+        (regs.LOCK_THR, 0x00000200, 0xFFFFFFFF, 0),
+        (regs.LOS, 0x00000218, 0xFFFFFFFF, 0),
+        (regs.ACQ_DETECT, 0x00100020, 0xFFFFFFFF, 0),
+        (regs.ACQ_SYNC, 0x01900E7C, 0xFFFFFFFF, 0),
+        (rng.choice(regs.RESERVED), 0, 0xFFFFFFFF, 0),
+        (rng.choice(regs.UNMAPPED), 0, 0xFFFFFFFF, regs.SLVERR),
+    ]
+    addr, value, mask, resp = reads[0] if rng.random() < 0.3 else rng.choice(reads)
+    return {"op": "read", "addr": addr, "value": value, "mask": mask, "resp": resp}
+
+
+def draw_actions(rng, build, case, bursts, firsts, end):
+    actions = []
+    # Every action keeps clear of the arm writes and of other actions, so
+    # that its command is never reached after its cycle.
+    busy = [60] + [first - FRAME_CYCLES + 400 for first in firsts[:-1]]
+
+    def free(cycle, distance=2000):
+        return all(abs(cycle - other) > distance for other in busy)
+
+    def place(burst, number, fraction):
+        spec = bursts[burst]
+        offset = -int(fraction * cw_cycles(spec["m_code"]))
+        return firsts[burst] + (number + 1) * cw_cycles(spec["m_code"]) + offset, offset
+
+    reset = soft_reset(rng, bursts, firsts) if rng.random() < 0.25 else None
+    reset_burst = None
+    if reset is not None:
+        actions.append(reset)
+        burst, number, offset = reset["after_cw"]
+        reset_burst = burst
+        busy.append(firsts[burst] + (number + 1) * cw_cycles(bursts[burst]["m_code"]) + offset)
+        case["early_stop"] = False
+
+    quiet = [(b, n) for b, n in complete_codewords(bursts) if b != reset_burst]
+    if reset is None and quiet and rng.random() < 0.2:
+        burst, number = rng.choice(quiet)
+        cycle, offset = place(burst, number, 0.75)
+        actions.append({"op": "counter_clear", "after_cw": [burst, number, offset]})
+        busy.append(cycle)
+    for _ in range(rng.choice((0, 0, 1, 2, 3))):
+        if not quiet:
+            break
+        burst, number = rng.choice(quiet)
+        cycle, offset = place(burst, number, 0.5)
+        if free(cycle):
+            read = register_read(rng, build, case, burst)
+            read["after_cw"] = [burst, number, offset]
+            actions.append(read)
+            busy.append(cycle)
+
+    # output backpressure
+    if reset is None:
+        for _ in range(rng.choice((0, 0, 0, 1, 2, 3))):
+            start = rng.randint(100, end)
+            length = rng.choice((rng.randint(1, 64), rng.randint(100, 3000),
+                                 rng.randint(10000, 70000)))
+            if free(start, 100) and free(start + length, 100):
+                case.setdefault("holds", []).append({"from": start, "to": start + length})
+                busy += [start, start + length]
+        for _ in range(rng.choice((0, 0, 0, 1, 2))):
+            cycle = rng.randint(100, end)
+            if free(cycle, 100):
+                actions.append({"op": "ready", "cycle": cycle,
+                                "permille": rng.choice((1000, rng.randint(50, 950)))})
+                busy.append(cycle)
+    if actions:
+        case["actions"] = actions
+    return busy
+
+
+# -----------------------------------------------------------------------------
+# Case
+# -----------------------------------------------------------------------------
+def draw(seed, build="default", attempt=0):
+    rng = random.Random(f"rand-{seed}/{build}/{attempt}")
+    en_acq, max_m = top.BUILDS[build]
+    top_code = 3 if max_m == 128 else 2
+    name = f"rand-{seed}" if attempt == 0 else f"rand-{seed}-{attempt}"
+    case = {"seed": name, "build": build}
+
+    nb = 0.0 if rng.random() < 0.1 else round(rng.uniform(0.01, 0.15), 3)
+    case["link"] = {"ns": round(rng.uniform(2.5, 8.0), 2), "nb": nb,
+                    "ppm": round(rng.uniform(-50.0, 50.0), 1), "pulse_width": 0.6}
+    case["slot_phase"] = round(rng.uniform(0.05, 0.95), 2)
+    if rng.random() < 0.3:
+        case["rate_error_ppm"] = round(rng.uniform(-5.0, 5.0), 1)
+    if rng.random() < 0.2:
+        case["bad_window_fraction"] = round(rng.uniform(0.0005, 0.005), 4)
+    case["early_stop"] = rng.random() < 0.5
+    if rng.random() < 0.2:
+        case["iter_max"] = rng.randint(1, 7)
+    if rng.random() < 0.5:
+        case["ready_permille"] = rng.randint(150, 950)
+        case["tb_seed"] = rng.randint(1, 1 << 30)
+
+    bursts = draw_bursts(rng, top_code)
+    firsts, end = timeline(bursts)
+    busy = draw_actions(rng, build, case, bursts, firsts, end)
+
+    whole = complete_codewords(bursts)
+    if whole and rng.random() < 0.1:
+        burst, number = rng.choice(whole)
+        case["dense_cycles"] = [{"from_cw": [burst, number, -rng.randint(500, 5000)],
+                                 "length": rng.randint(50, 400)}]
+
+    ops = {a["op"] for a in case.get("actions", [])}
+    if "counter_clear" not in ops:
+        case["counters"] = True
+    steady = all(b["m_code"] == 0 or b["kind"] == "header_error" for b in bursts)
+    if steady and "ready_permille" not in case and not case.get("holds") and not ops & {
+            "soft_reset", "ready"}:
+        case["latency_bounds"] = True
+
+    # A hold over most of the case fills every buffer, so that codewords are
+    # dropped. It is drawn last, so the rest of a seed's case is the same
+    # with or without it.
+    if "soft_reset" not in ops and rng.random() < 0.15:
+        start = rng.randint(100, end // 3)
+        stop = min(start + rng.randint(end // 2, end), end + 5000)
+        if all(abs(cycle - other) > 100 for cycle in (start, stop) for other in busy):
+            case.setdefault("holds", []).append({"from": start, "to": stop})
+            case.pop("latency_bounds", None)
+
+    for spec in bursts:
+        del spec["kind"]
+    case["bursts"] = bursts
+    return case
+
+
+# -----------------------------------------------------------------------------
+# Expansion
+# -----------------------------------------------------------------------------
+def expand(seed, build, out_dir):
+    """Draw the case of a seed and expand it with the model, drawing again
+    while an outcome is too close to the flow model's timing."""
+    for attempt in range(ATTEMPTS):
+        case = draw(seed, build, attempt)
+        case["name"] = f"rand-{seed}"
+        scenario = top.Scenario(json.loads(json.dumps(case)), out_dir)
+        scenario.run()
+        margin = min(scenario.drop_margin, scenario.srst_margin)
+        if scenario.drop_margin >= DROP_MARGIN and scenario.srst_margin >= SRST_MARGIN:
+            with open(os.path.join(out_dir, "case.json"), "w") as out:
+                json.dump(case, out, indent=2)
+                out.write("\n")
+            print(f"randcase: seed {seed} attempt {attempt}, margin {margin} cycles")
+            return 0
+        print(f"randcase: seed {seed} attempt {attempt} is {margin} cycles from a timing"
+              " the model does not hold, drawing again")
+    print(f"randcase: seed {seed} gave no usable case in {ATTEMPTS} attempts")
+    return 1
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Draw and expand a random top-level case.")
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--build", default="default", choices=sorted(top.BUILDS))
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--case-only", action="store_true",
+                        help="print the drawn case without expanding it")
+    args = parser.parse_args(argv)
+    if args.case_only:
+        print(json.dumps(draw(args.seed, args.build), indent=2))
+        return 0
+    os.makedirs(args.out, exist_ok=True)
+    return expand(args.seed, args.build, args.out)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
