@@ -568,6 +568,10 @@ class Scenario:
                 order = self.hold_previous(reset, before, flow, codewords, beats_of)
             else:
                 for key in before:
+                    # Without a hold, a record that has not started on the
+                    # port by the reset is discarded with every later one.
+                    if "after_beats" not in reset and flow.began.get(key, cut) >= cut:
+                        break
                     order.append(key)
                     beats += beats_of(key)
                     if "after_beats" in reset and beats >= reset["after_beats"]:
