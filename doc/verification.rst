@@ -146,6 +146,114 @@ cp_stall_1024               3, 4 to 63, 64 to 1,023 and 1,024 or more        tes
                             cycles, ended by a transfer
 =========================== ================================================ ================================
 
+Random scenarios
+----------------
+
+The random scenarios draw a legal case from an integer seed with
+``dv/model/cpd_model/randcase.py`` and expand it with the model in the same
+make target, so no generated case is committed. The drawn case is left in
+``case.json`` of the scenario folder under ``build/top``, and ``--case-only``
+prints it without expanding it. A case has 2 to 5 bursts and at most 110,000
+cycles on air, gaps included. The last burst is always whole and in order,
+because a burst cut at the end of the event file would end on loss of
+signal after the model has stopped.
+
+The draw is described in the following table. Percentages are the chance
+of an item per burst or per case.
+
+=================== ============================================================                                          ======
+Item                Draw
+=================== ============================================================                                          ======
+Mode                M up to MAX_M, weighted 5, 3, 2 and 1 for M = 16 to 128,
+                    and any of the three rates
+Codewords           1 to 4 a burst, within the cycle budget
+Gap before a burst  None (40%), 256 to 4,000 slots (40%) or 4,000 to 40,000
+                    slots
+Cut burst           15%, sent for 0 to 3.9 codewords of up to 8 declared, and
+                    ended by the next start or by loss of signal
+Header              12% in error (two flipped bits, rate code 3, or M=128 in
+                    the MAX_M = 64 build), 15% with one corrected bit, 10% in
+                    forced mode over a header in error
+Link                ns 2.5 to 8, nb 0 or 0.01 to 0.15, offset within ±50 ppm,
+                    slot phase 0.05 to 0.95, rate word off by up to ±5 ppm
+                    (30%)
+Front end           Wrong window numbers on 0.05% to 0.5% of events (20%), a
+                    run of 50 to 400 cycles with an event in every cycle (10%)
+Decoder             Early stopping (50%), ITER_MAX of 1 to 7 (20%)
+Output              tready at 15% to 95% (50%), up to 3 holds of 1 to 64, 100
+                    to 3,000 or 10,000 to 70,000 cycles and up to 2 changes of
+                    the tready rate, and a hold over most of the case (15%)
+Soft reset          25%, 40 to 3,000 cycles after the last slot of a codeword
+Counter clear       20% without a soft reset, a quarter into a codeword
+Register reads      0 to 3, each in the middle of a codeword
+=================== ============================================================                                          ======
+
+Every output beat is compared with the model. At the end every counter,
+ERROR and BURST_NUM are read, except after a counter clear. The counters of
+bursts, accepted, dropped and truncated codewords and failed headers then
+count from the clear, which lies at least a quarter of a codeword from any of
+their increments, and the event counters are not checked. A read in the
+middle of a codeword expects STATUS.STATE to be PAYLOAD, BURST_NUM to be the
+number of that burst, or a register value that the register map fixes
+(unmapped addresses with SLVERR). The latency bound of 10,500 cycles is
+checked when every burst is at M=16 and tready is held high.
+
+A soft reset comes while the last codeword accepted before it is still
+decoding, so that codeword and every record behind it are discarded and
+counted in CNT_CW_DISCARDED. The output is held in the middle of the record
+ahead of it, which is therefore in flight at the reset and must be finished
+intact. Early stopping is off in such a case, so no decode ends before the
+reset.
+
+The model times the decoder and the output only roughly. A draw whose drop
+outcome lies within 1,500 cycles of that timing, or whose held record may
+not have started 800 cycles before the reset, is drawn again with the next
+attempt number, up to 8 times. The seed fails when no attempt is usable.
+
+CI runs test-top-rand-9, -12, -18 and -19 on the default build.
+``make top-random`` runs the seeds in RAND_SEEDS (1 to 20 by default) on the
+build RAND_BUILD, RAND_JOBS at a time, and writes one line per seed to
+``build/top/rand-summary.txt``.
+
+The seeds below were run on the default build with the model and tests of
+this revision, three at a time on a shared 8-core machine with a load
+average of 10 to 15, so the times are upper bounds. Cycles count to the end
+of the run, drain included.
+
+==== ============================================================== ============================================ ======== ====== ======
+Seed Bursts (M, rate, codewords)                                    Host and output                              Cycles   Time s Result
+==== ============================================================== ============================================ ======== ====== ======
+9    32 1/3 x1 forced, 16 1/2 x3                                    soft reset, 1 read, tready 87%               57,176   55     pass
+12   16 2/3 x7 cut 0.5, 64 1/2 x1                                   soft reset, tready 62%                       45,488   46     pass
+18   64 1/2 x1 cut 0.48 forced, 16 header error, 16 1/2 x2, 32 1/2  clear, 2 reads, 1 hold, early stop           72,842   69     pass
+     x1
+19   128 1/2 x1, 16 header error, 32 1/2 x3 cut 0.33, 32 1/2 x1, 16 2 holds, tready 67%                          101,766  91     pass
+     1/3 x1
+1    128 header error, 16 1/2 x4, 128 1/3 x1 forced                 soft reset, 1 read, tready 18%               113,888  99     pass
+2    16 header error, 32 header error, 16 1/2 x4, 64 2/3 x1, 32 1/2 clear, 2 holds                               113,724  110    pass
+     x1
+3    16 1/3 x1 forced, 32 2/3 x1, 16 1/2 x3, 32 2/3 x1              2 reads, 2 holds, early stop                 88,484   88     pass
+4    16 1/2 x2, 32 1/3 x1, 64 2/3 x1, 32 1/2 x2 forced              clear, 1 hold, tready 83%, early stop        112,967  108    pass
+5    16 1/2 x4, 16 2/3 x6 cut 2.78, 16 1/3 x1, 32 1/2 x1            tready 87%, early stop                       109,327  98     pass
+6    32 header error, 16 1/3 x1                                     1 hold, tready 45%                           22,737   22     pass
+7    64 1/3 x2, 16 header error, 64 header error, 32 1/2 x2         1 read                                       108,728  100    pass
+8    32 header error, 128 2/3 x1, 32 1/3 x1                         3 holds, tready 43%, early stop              81,065   74     pass
+10   16 2/3 x1, 16 2/3 x3, 16 1/2 x4, 16 1/3 x1                     1 read, tready 76%, early stop               107,146  90     pass
+11   16 1/3 x4, 32 2/3 x2                                           tready 26%, early stop                       85,254   70     pass
+13   16 header error, 16 2/3 x1                                     1 read, early stop                           19,280   17     pass
+14   64 1/2 x4 cut 2.49, 16 1/2 x1                                  soft reset                                   93,883   85     pass
+15   128 2/3 x1 forced, 16 1/3 x1, 32 1/3 x7 cut 0.5, 16 1/2 x1, 16 tready 80%                                   106,807  94     pass
+     1/2 x1
+16   32 1/2 x3, 32 2/3 x1, 16 1/3 x2, 16 1/3 x1                     clear, 2 reads, 2 holds                      114,356  101    pass
+17   16 1/2 x5 cut 2.0, 16 1/2 x4, 16 1/2 x1, 16 1/2 x1             soft reset, 1 read, tready 51%               101,164  82     pass
+20   32 header error, 32 1/3 x2                                     2 reads, 1 hold, tready 49%, early stop      47,173   37     pass
+32   16 1/2 x3, 32 1/3 x1, 32 1/3 x3                                clear, 1 hold, early stop, 1 drop            107,179  96     pass
+==== ============================================================== ============================================ ======== ====== ======
+
+Seeds 23, 28, 29 and 35 passed as well, on an earlier revision of the
+flow model that differed only in how a drop inside a burst is ordered. No
+seed failed on the design. Seed 32 is the only one that drops codewords.
+
 Continuous integration
 ----------------------
 
