@@ -228,8 +228,7 @@ except where the fix column says the fault is still open.
        the preamble signal G of the current burst (4·S ≥ G in the first
        epoch, 2·S ≥ G in the second), with no absolute minimum.
      - test-acq-pay_* and test-acq-trunc_* in CI, the watch set of make
-       acq-acceptance. At ns = 1, nb = 0.2 the default sync threshold gives
-       false syncs before the watch starts (known issue)
+       acq-acceptance
    * - 18
      - Tracking met 0.03 slot RMS at seed 1 only. Over seeds 1 to 20,
        21 of 220 runs were above 0.03 slot (0.046 at worst) and one
@@ -281,3 +280,55 @@ except where the fix column says the fault is still open.
        held under backpressure) and invariants in the outer engine and
        max*.
      - every top-level scenario, with assertions on
+
+Found at sign-off
+-----------------
+
+The faults in the following table were found by the sign-off runs: random
+initial state, the cover points and the acquisition watch set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 22
+     - At ns = 1, nb = 0.2 the sync threshold, the larger of a fraction of
+       the preamble signal and twice the background share of the marker,
+       came to about 2.2 times the background expected over the 31 marker
+       slots. Over the 250 to 300 searches before the marker, background
+       alone crossed it and the frame pulse landed in the preamble.
+     - Serious
+     - The signal term of the threshold carries the background expected
+       over the marker (7·B/1024) on top of the signal margin, and the
+       ACQ_SYNC.FLOOR reset value is 116. The products are formed one stage
+       earlier so that the threshold is ready at the preset.
+     - test-acq-pay_m16_ns1_nb20, test-acq-pay_m128_ns1_nb20,
+       test-acq-trunc_m32_ns1_nb20 (failed before the fix), make
+       acq-acceptance (80 of 80 watch cases)
+   * - 23
+     - A start or an abort on the payload beat that claims the second half
+       of a two-half codeword released only the first half, and a start on
+       a codeword's first beat claimed a half that was never released. The
+       lost half-buffer stayed Filling until reset.
+     - Serious
+     - A start or an abort takes its cycle from the payload beat, which is
+       then neither written nor claims a half, so the release covers
+       exactly the halves held. Assertion a_no_claim_at_start.
+     - test-cwbuf case start_claim (failed before the fix), the ownership
+       proof cwbuf-own without its former assumption that a start never
+       meets a payload beat
+   * - 24
+     - test-dec stopped with no result from one initial-state seed. The
+       bench declared its reset without a value, and from a seed that
+       powered it up at 1 the descriptor source passed its reset wait at
+       time 0, before the case list was read. The RTL was not at fault.
+     - Minor
+     - The bench resets are given their value at declaration, the
+       descriptor source stops on an empty case list and the end of the
+       run counts descriptors taken.
+     - test-dec, test-dec-seeds (three further seeds)
