@@ -231,7 +231,9 @@ def main():
     jobs = args.jobs if args.jobs > 0 else cores
     if args.jobs <= 0 and memory is not None:
         jobs = max(1, min(jobs, memory // ROW_MEMORY))
-    settings = [f"SIM_JOBS={max(1, cores // jobs)}"]
+    # Mutant builds leave out the coverage counters, which no kill depends on
+    # and which make up most of the C++ of the larger benches
+    settings = [f"SIM_JOBS={max(1, cores // jobs)}", "SIM_COVFLAGS="]
     print(f"mutants: {len(chosen)} rows, {jobs} at a time on {cores} cores", flush=True)
 
     build = os.path.abspath(args.build_dir)
