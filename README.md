@@ -73,6 +73,8 @@ Targets outside CI: `make fer` (accuracy, about 30 minutes),
 `make acq-acceptance` (all 200 bursts, 200 background-only runs and the
 80-case watch set), `make track-acceptance` (11 cases at 20 seeds each),
 `make top-macros` (a top-level scenario on the RAM macro mapping),
+`make top-random` (constrained-random top-level scenarios from a list of
+seeds, four of which run in CI as `test-top-rand-*`),
 `make synth`, `make pnr` and the netlist checks (`make netlist-xcheck`,
 `make netlist-test-top`). CI runs fixed subsets of the two acceptance runs
 instead: `test-acq-accept-subset` (seeds 1 to 8 of both sets), eight
@@ -81,24 +83,29 @@ instead: `test-acq-accept-subset` (seeds 1 to 8 of both sets), eight
 of CI.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
-yices, Python 3 with NumPy and SciPy, Icarus Verilog for the netlist checks,
+yices and bitwuzla, ccache, Python 3 with NumPy and SciPy, Icarus Verilog for the netlist checks,
 and the OpenROAD flow scripts for synthesis and layout.
 
-A full `.ci/run` of this release has not completed. One run on an 8-core
-machine shared with two layouts and other simulator builds passed lint and
-73 unit-level targets, then reached the 30-minute test time-out in the
-first top-level targets while their simulators were still compiling under
-that load, and was stopped. In that run test-outer and test-dec also
-stopped on outer-engine assertions that fired before the first clock edge.
-Those assertions were corrected afterwards and test-outer passes. The
-previous release's run took 35 minutes on 8 cores with 24 top-level
-scenarios, and this release has 63. The aim of about 30 minutes on 8 cores
-is therefore not shown to be met, and the time on 2 cores has not been
-measured. On the final state, the top-level scenarios m16-forced,
-slot-order-limit, acq-ppm-plus50, acq-truncated-no-gap, regs-default and
-srst-first-beat passed from random initial state on a default-build
-simulator with the same flags less the cover-point counters, and
-test-outer passed.
+The last full `.ci/run` on the final state ran on an 8-core machine shared
+with a full-design synthesis, three layouts and a second CI run. Lint, test
+(161 passed, 0 failed, 1,808 s with 7 jobs, 7,372 s of CPU time), coverage,
+elab and formal (35 s) passed. Its mutant step found only enough free
+memory for one row at a time and was stopped after the first row. The rows
+whose lines changed since the last complete mutant run (cwbuf, acq and the
+two schedule rows 20 and 29) were run on their own, and row 7 came out
+proved equivalent in that CI run. The previous complete mutant step took
+1,024 s on 8 cores.
+
+A run limited to 2 cores (taskset), on the state before the last model
+fixes and the random scenarios, on the same shared machine, took 3,996 s for
+its test step (6,900 s of CPU time); its mutant step was stopped. The whole
+run on 2 cores is therefore not measured. From the CPU time of its steps
+(about 7,400 s for the tests and about 150 to 290 s a mutant row for 31
+rows) it is estimated at 100 to 110 minutes, inside the 120-minute limit
+but not well inside it, and the aim of about 30 minutes on 8 cores is not
+shown on an unloaded machine. Simulator builds now compile the set-up code
+without optimization, mutant builds carry no coverage counters, and a
+compiler cache is shared by all builds of a run.
 
 ## Measured results
 
@@ -116,7 +123,7 @@ Accuracy figures are 10·log10(ns) at nb = 0.05 per slot.
 | Required ns at FER 1e-2, M=64 rate 1/2 | bit-true within 0.3 dB of float | 1.967 dB against 1.924 dB, gap 0.044 dB | `make fer` |
 | Acquisition within the preamble, ns=2, nb=0.05, ±50 ppm | at least 198 of 200 | 200 of 200 (RTL) | `make acq-acceptance` |
 | False syncs in background-only bursts | at most 1 of 200 | 0 of 200 | `make acq-acceptance` |
-| New-preamble watch set (M = 16 to 128, ns = 1 to 12, nb = 0.05 and 0.2) | no false watch, every new burst found | 72 of 80 cases pass, the 8 others fail on false syncs at ns=1, nb=0.2 (known issues) | `make acq-acceptance` |
+| New-preamble watch set (M = 16 to 128, ns = 1 to 12, nb = 0.05 and 0.2) | no false watch, every new burst found | 80 of 80 cases | `make acq-acceptance` |
 | RMS slot-phase error after lock, 1 ppm/s drift, 11 cases at 20 seeds each | at most 0.03 slot | 218 of 220 runs within, mean 0.008 to 0.016 a case; worst 0.041 (stress128, seed 6) and 0.039 (shortacq16, seed 4), every other case at most 0.029 | `make track-acceptance` |
 
 The FER run uses up to 600 codewords a point on a 0.1 dB grid and a
@@ -124,23 +131,59 @@ maximum-likelihood fit of the waterfall (`dv/model/fer.py`). It was not
 rerun after the tracking and decision-buffer changes, which do not touch
 the decoder arithmetic.
 
-`make coverage` has not run over a full `make test` of this release. The
-unit-level figures in the verification chapter (98.3% of lines and 98.2% of
-branches over the units measured) were taken before the last unit changes,
-without rtl/dec and rtl/top, so the 90% limits and the cover points are not
-confirmed for the release.
+Coverage over the unit tests and the default-build top-level scenarios is
+given below (`make coverage`, from the data of `make test`). The limits are
+90% of lines and 90% of branches for the design. The 24 lines missed are
+blocks whose only statement is a `return`, which Verilator counts as zero
+even when they run. Every cover point of the test plan is hit; the
+verification chapter lists the test that hits each.
+
+| Unit | Lines | Branches |
+|---|---|---|
+| acq | 100.0% | 97.4% |
+| chest | 100.0% | 100.0% |
+| common | 100.0% | 100.0% |
+| ctl | 97.1% | 98.1% |
+| cwbuf | 97.0% | 100.0% |
+| dec | 96.4% | 100.0% |
+| ingest | 100.0% | 100.0% |
+| inner | 98.5% | 97.1% |
+| outer | 98.4% | 97.5% |
+| top | 100.0% | 100.0% |
+| track | 100.0% | 99.2% |
+| Design | 98.5% | 98.7% |
+
+`make formal` runs the proofs below. Every proof passes.
+
+| Proof | What it shows | Mode | Depth |
+|---|---|---|---|
+| cwbuf-own | Half-buffer ownership and ring order in cpd_cwbuf | induction | k = 6 |
+| ctl-order | One record for every accepted codeword, in order, across drop, truncation and soft reset | induction | k = 2 |
+| ctl-axil | Every AXI4-Lite request answered within its bound | induction | k = 4 |
+| take | A full half-buffer with a free decision buffer and an idle decoder taken within its bound | induction | k = 2 |
+| dbuf-own | The decision buffer written is never the one read | induction | k = 4 |
+| pi-n60, pi-n120 | Interleaver permutation at N = 60 and 120 | bounded | 40 |
+| inner-alpha | Mutant row 7 equivalent to the design (see known issues) | induction | k = 14 |
+
+`make mutants` runs every row of the mutant table, each a deliberate test
+bug applied to a copy of the tree, against its unit's tests. The final
+state of the table is given in Testing.
 
 ### Synthesis
 
 Synthesis at the slow corner before placement, 3.0 ns clock, with the stock
 ASAP7 flow, gave the figures below (`make synth DESIGN=<unit>`). Every timed
-unit meets 3.0 ns. The whole cpd_top did not fit: its synthesis was stopped
-at 8.1 GB after 32 minutes, still in Yosys's first optimization pass, to keep
-memory for the other work, and the unit figures below (over 1.4 million
-cells together) put it well past the machine's 24 GiB. Paths between units
-are therefore not timed. Synthesis of cpd_inner at full size was ended by
-the out-of-memory killer after 79 minutes in technology mapping, so the
-inner figures are those of one engine with its control (`cpd_pnr_inner`).
+unit meets 3.0 ns. The whole cpd_top has not finished synthesis on this
+machine after three attempts. The first was stopped at 8.1 GB in Yosys's
+first optimization pass. The second, with each module kept as its own
+hierarchy, was ended by the out-of-memory killer at 8.3 GB after 104
+minutes in technology mapping of cpd_acq, while other jobs held most of the
+machine's 24 GiB. The third had reached technology mapping of the inner
+engines after two hours, at 8.1 GB, when this release was made. Paths
+between units are therefore not timed. Synthesis of cpd_inner alone at
+full size was ended by the out-of-memory killer in an earlier release, so
+the inner figures are those of one engine with its control
+(`cpd_pnr_inner`).
 
 | Unit | Cells | Flops | Macros | Worst setup slack (ps) |
 |---|---|---|---|---|
@@ -173,16 +216,20 @@ Storage against the plan's budget is given below.
 
 The design is past 40,000 cells, so `make pnr LAYOUT=<name>` lays it out
 unit by unit from `syn/config.mk` and `syn/cpd.sdc`: cpd_ingest, cpd_track,
-cpd_chest, cpd_seq, cpd_ctl and cpd_acq whole, and the replicated elements
+cpd_chest, cpd_seq, cpd_ctl and cpd_dbuf whole, and the replicated elements
 through wrappers in `syn/`: one inner engine with its window schedule and
-phase control (`cpd_pnr_inner`), one outer engine with its phase control
-and stage pipeline (`cpd_pnr_outer`), one LLR memory bank of six lane RAMs
-with its select (`cpd_pnr_llr_bank`) and one count-buffer bank with its
-macros and port select (`cpd_pnr_cw_bank`). Paths between units and
-between an element and its neighbours are covered only by the unit
-synthesis timing above. `make pnr-report` prints cells, area,
-utilization, setup and hold slack at both corners, unrouted nets and DRC
-count of each layout.
+phase control (`cpd_pnr_inner`), one outer engine with its schedule
+(`cpd_pnr_outer`), one LLR memory bank of six lane RAMs with its select
+(`cpd_pnr_llr_bank`), one count-buffer bank with its macros and port select
+(`cpd_pnr_cw_bank`) and one rate hypothesis of the acquisition fold
+(`cpd_pnr_acq_fold`). The wrappers instantiate the same schedule modules as
+cpd_inner and cpd_outer. Paths between units and between an element and its
+neighbours are covered only by the unit synthesis timing above. Hold repair
+after clock tree synthesis runs from `syn/pnr_hold.tcl` with no cap on the
+buffers it adds, because the count-buffer bank, a few hundred cells beside
+six macros, needs more hold buffers than the flow's default share of 20%.
+`make pnr-report` prints cells, area, utilization, setup and hold slack at
+both corners, unrouted nets and DRC count of each layout.
 
 The finished layouts are listed below (`make pnr LAYOUT=<name>`, then
 `make pnr-report`). Slack is in picoseconds.
@@ -192,6 +239,13 @@ The finished layouts are listed below (`make pnr LAYOUT=<name>`, then
 | cpd_seq | 1,887 | 248 | 0.49 | +1,419.9 | +5.3 | +1,634.4 | +23.1 | 0 | 0 |
 | cpd_chest | 9,139 | 1,139 | 0.40 | +1,369.5 | +24.1 | +2,172.4 | +28.7 | 0 | 0 |
 | cpd_ctl | 13,014 | 1,756 | 0.43 | +1,322.9 | +24.1 | +1,638.1 | +23.5 | 0 | 0 |
+| cpd_pnr_cw_bank (6 macros) | 2,324 | 2,443 | 0.42 | +2,055.5 | +36.7 | +2,220.8 | **−8.1** | 0 | 0 |
+
+cpd_seq, cpd_chest and cpd_ctl were laid out before the hold repair change
+and the schedule extraction and were not run again. The count-buffer bank
+misses hold at the fast corner by 8.1 ps after two attempts (the first
+stopped at −172 ps in clock tree synthesis on the buffer cap); the repair
+runs at the slow corner only. This is listed as a miss.
 
 ### Netlist checks
 
