@@ -245,7 +245,11 @@ cpd_seq, cpd_chest and cpd_ctl were laid out before the hold repair change
 and the schedule extraction and were not run again. The count-buffer bank
 misses hold at the fast corner by 8.1 ps after two attempts (the first
 stopped at −172 ps in clock tree synthesis on the buffer cap); the repair
-runs at the slow corner only. This is listed as a miss.
+runs at the slow corner only. This is listed as a miss. cpd_dbuf failed in
+clock tree synthesis: hold repair added about 10,000 buffers on its input
+ports and detailed placement then failed. cpd_ingest, cpd_track and
+cpd_pnr_acq_fold were still in detailed routing when this release was made,
+and cpd_pnr_outer, cpd_pnr_llr_bank and the inner engine were not run.
 
 ### Netlist checks
 
@@ -273,9 +277,15 @@ its specified operating range.
   Synthesis), so paths between units and across the 16 inner engines are
   not timed, and the gate-level top-level test (`make netlist-test-top`)
   has not run.
-- Layout is incomplete (see Layout). One inner engine is 85,784 cells, past
-  the 40,000-cell limit of one layout, and was not laid out, nor were its
+- Layout is incomplete (see Layout). The count-buffer bank misses hold at
+  the fast corner by 8.1 ps after two attempts, cpd_dbuf fails in clock
+  tree synthesis on the hold buffers of its input ports, and cpd_ingest,
+  cpd_track, the acquisition fold, the outer engine and the LLR bank have
+  no finished layout. One inner engine is 85,784 cells, past the
+  40,000-cell limit of one layout, and was not laid out, nor were its
   blocks.
+- The time of a whole CI run on 2 cores is not measured (see Testing). It
+  is estimated at 100 to 110 minutes, not well inside the 120-minute limit.
 - Mutant row 7 (cpd_inner schedule) is proved equivalent by
   `make formal-proof-inner_alpha` with the engines as free stand-ins that
   end a phase only after the window schedule stops. That condition is the
@@ -310,3 +320,7 @@ its specified operating range.
   write is undefined in the macro model. No consumer relies on it.
 - User data equal to the scrambling sequence would still produce a long run
   of one PPM symbol in the payload.
+- The cover points are written out both in the top-level testbench and in
+  the unit benches that hit them (count buffers, control, sequencer), and
+  the default of ACQ_SYNC.FLOOR is defined in both cpd_acq_pkg and
+  cpd_ctl_pkg.
