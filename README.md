@@ -239,6 +239,7 @@ The finished layouts are listed below (`make pnr LAYOUT=<name>`, then
 | cpd_seq | 1,887 | 248 | 0.49 | +1,419.9 | +5.3 | +1,634.4 | +23.1 | 0 | 0 |
 | cpd_chest | 9,139 | 1,139 | 0.40 | +1,369.5 | +24.1 | +2,172.4 | +28.7 | 0 | 0 |
 | cpd_ctl | 13,014 | 1,756 | 0.43 | +1,322.9 | +24.1 | +1,638.1 | +23.5 | 0 | 0 |
+| cpd_track | 9,450 | 1,188 | 0.44 | +1,462.6 | +16.1 | +1,751.4 | +20.5 | 0 | 0 |
 | cpd_pnr_cw_bank (6 macros) | 2,324 | 2,443 | 0.42 | +2,055.5 | +36.7 | +2,220.8 | **−8.1** | 0 | 0 |
 
 cpd_seq, cpd_chest and cpd_ctl were laid out before the hold repair change
@@ -247,7 +248,7 @@ misses hold at the fast corner by 8.1 ps after two attempts (the first
 stopped at −172 ps in clock tree synthesis on the buffer cap); the repair
 runs at the slow corner only. This is listed as a miss. cpd_dbuf failed in
 clock tree synthesis: hold repair added about 10,000 buffers on its input
-ports and detailed placement then failed. cpd_ingest, cpd_track and
+ports and detailed placement then failed. cpd_ingest and
 cpd_pnr_acq_fold were still in detailed routing when this release was made,
 and cpd_pnr_outer, cpd_pnr_llr_bank and the inner engine were not run.
 
@@ -280,8 +281,8 @@ its specified operating range.
 - Layout is incomplete (see Layout). The count-buffer bank misses hold at
   the fast corner by 8.1 ps after two attempts, cpd_dbuf fails in clock
   tree synthesis on the hold buffers of its input ports, and cpd_ingest,
-  cpd_track, the acquisition fold, the outer engine and the LLR bank have
-  no finished layout. One inner engine is 85,784 cells, past the
+  the acquisition fold, the outer engine and the LLR bank have no finished
+  layout. One inner engine is 85,784 cells, past the
   40,000-cell limit of one layout, and was not laid out, nor were its
   blocks.
 - The time of a whole CI run on 2 cores is not measured (see Testing). It
