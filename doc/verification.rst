@@ -134,8 +134,10 @@ which cpd_tb_top instantiates once and which reaches into cpd_top by
 hierarchical reference. A point that a unit testbench can reach on the
 unit's own ports is written there as well, under the same name: the
 sequencer points in tb_seq, the burst-state and stall points in cpd_ctl_tb,
-the half-buffer, header and drop points in tb_cwbuf, and the lane and slip
-points in cpd_rxfront_tb. A point is hit when any copy is.
+the header and drop points in tb_cwbuf, and the lane and slip points in
+cpd_rxfront_tb. The half-buffer state points sit in one module
+(dv/tb/cpd_cover_hb.sv) that cpd_cover and tb_cwbuf both instantiate. A
+point is hit when any copy is.
 
 The points and the tests that hit them in the run of the figures above are
 listed in the following table. A test of another build, or one of the

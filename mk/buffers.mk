@@ -39,7 +39,7 @@ test-chest-accuracy:
 # Count buffers, both buffer sizes
 # -----------------------------------------------------------------------------
 CWBUF_RTL := rtl/pkg/cpd_pkg.sv rtl/common/cpd_ram_sp.sv $(shell cat rtl/chest/chest.f rtl/cwbuf/cwbuf.f)
-CWBUF_TB  := dv/tb/cpd_assert_holdoff.sv dv/unit/cwbuf/tb_cwbuf.sv
+CWBUF_TB  := dv/tb/cpd_assert_holdoff.sv dv/tb/cpd_cover_hb.sv dv/unit/cwbuf/tb_cwbuf.sv
 
 TESTS += test-cwbuf test-cwbuf-64
 

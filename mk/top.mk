@@ -5,7 +5,7 @@
 TOP_BUILD    := $(BUILD_DIR)/top
 TOP_CASES    := dv/tests/cases
 TOP_TB_FILES := dv/tb/cpd_fe_bfm.sv dv/tb/cpd_axil_master.sv dv/tb/cpd_axis_sink.sv \
-                dv/tb/cpd_scoreboard.sv dv/tb/cpd_assert_holdoff.sv dv/tb/cpd_cover.sv \
+                dv/tb/cpd_scoreboard.sv dv/tb/cpd_assert_holdoff.sv dv/tb/cpd_cover_hb.sv dv/tb/cpd_cover.sv \
                 dv/tb/cpd_tb_top.sv dv/tb/cpd_tb_top_lines.vlt
 # Verilator makes as many compile units as compile jobs by default, and gcc
 # takes far longer over three units of this size than over twelve smaller ones.

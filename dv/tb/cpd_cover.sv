@@ -192,39 +192,11 @@ module cpd_cover
   // ---------------------------------------------------------------------------
   // Half-buffer state changes
   // ---------------------------------------------------------------------------
-  hb_state_e [HALF_BUFFERS-1:0] hb_last;
-  logic      [HALF_BUFFERS-1:0] hb_free_filling;
-  logic      [HALF_BUFFERS-1:0] hb_filling_full;
-  logic      [HALF_BUFFERS-1:0] hb_filling_free;
-  logic      [HALF_BUFFERS-1:0] hb_full_decoding;
-  logic      [HALF_BUFFERS-1:0] hb_decoding_free;
-  logic      [HALF_BUFFERS-1:0] hb_decoding_filling;
-
-  always @(posedge clk) hb_last <= hb_state;
-
-  always_comb begin
-    for (int i = 0; i < HALF_BUFFERS; i++) begin
-      hb_free_filling[i]     = hb_last[i] == HB_FREE && hb_state[i] == HB_FILLING;
-      hb_filling_full[i]     = hb_last[i] == HB_FILLING && hb_state[i] == HB_FULL;
-      hb_filling_free[i]     = hb_last[i] == HB_FILLING && hb_state[i] == HB_FREE;
-      hb_full_decoding[i]    = hb_last[i] == HB_FULL && hb_state[i] == HB_DECODING;
-      hb_decoding_free[i]    = hb_last[i] == HB_DECODING && hb_state[i] == HB_FREE;
-      hb_decoding_filling[i] = hb_last[i] == HB_DECODING && hb_state[i] == HB_FILLING;
-    end
-  end
-
-  cp_hb_free_filling :
-  cover property (@(posedge clk) rst_n && |hb_free_filling);
-  cp_hb_filling_full :
-  cover property (@(posedge clk) rst_n && |hb_filling_full);
-  cp_hb_filling_free :
-  cover property (@(posedge clk) rst_n && |hb_filling_free);
-  cp_hb_full_decoding :
-  cover property (@(posedge clk) rst_n && |hb_full_decoding);
-  cp_hb_decoding_free :
-  cover property (@(posedge clk) rst_n && |hb_decoding_free);
-  cp_hb_decoding_filling :
-  cover property (@(posedge clk) rst_n && |hb_decoding_filling);
+  cpd_cover_hb u_cover_hb (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_hb_state(hb_state)
+  );
 
   // ---------------------------------------------------------------------------
   // Drop of a whole burst and truncation in each field
