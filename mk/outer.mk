@@ -18,6 +18,13 @@ comma        := ,
 OUTER_CASES  := m16r13_easy m16r13_hard m16r13_first m16r12_easy m16r12_hard m16r12_first \
                 m16r23_easy m16r23_hard m16r23_first
 
+# Each case again after a soft reset in a phase at another rate, at the given
+# cycle of that phase: in the first window slot, in mid-phase and in the drain
+# after the last window slot
+OUTER_SRST   := m16r13_easy:20 m16r13_hard:300 m16r13_first:580 m16r12_easy:5 \
+                m16r12_hard:400 m16r12_first:740 m16r23_easy:31 m16r23_hard:200 \
+                m16r23_first:390
+
 TESTS += test-outer
 
 .PHONY: test-outer outer-cases
@@ -41,6 +48,13 @@ test-outer: outer-cases
 	  $(SIM_RUN) $(OUTER_BUILD)/tb_outer/tb_outer +case=$(OUTER_BUILD)/cases/$$c > $(OUTER_BUILD)/$$c.log 2>&1; \
 	  grep -E "^(INFO|PASS|FAIL|ERROR)" $(OUTER_BUILD)/$$c.log | grep -v "iteration [2-8] " ; \
 	  grep -q "^PASS" $(OUTER_BUILD)/$$c.log || fail=1; \
+	done; \
+	for c in $(OUTER_SRST); do \
+	  name=$${c%%:*}; \
+	  $(SIM_RUN) $(OUTER_BUILD)/tb_outer/tb_outer +case=$(OUTER_BUILD)/cases/$$name +srst_at=$${c##*:} \
+	    > $(OUTER_BUILD)/$${name}_srst.log 2>&1; \
+	  grep -E "^(PASS|FAIL|ERROR|INFO: soft)" $(OUTER_BUILD)/$${name}_srst.log; \
+	  grep -q "^PASS" $(OUTER_BUILD)/$${name}_srst.log || fail=1; \
 	done; exit $$fail
 
 # -----------------------------------------------------------------------------

@@ -12,6 +12,7 @@ module tb_outer;
 
   logic i_clk;
   logic i_rst_n;
+  logic srst;
 
   initial begin
     i_clk = 1'b0;
@@ -41,7 +42,7 @@ module tb_outer;
   cpd_outer u_dut (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_srst       (1'b0),
+      .i_srst       (srst),
       .i_start      (start),
       .i_rate       (rate),
       .i_first_iter (first_iter),
@@ -154,7 +155,7 @@ module tb_outer;
   // ---------------------------------------------------------------------------
   localparam int PHASE_WATCHDOG = 4000;
 
-  task automatic run_phase(int iter, int rate_code, int buf_idx);
+  task automatic run_phase(int iter, int rate_code, int buf_idx, bit immediate);
     int cycles;
     int steps;
     int k_bits;
@@ -167,7 +168,9 @@ module tb_outer;
       writes[a] = 0;
     end
 
-    @(negedge i_clk);
+    if (!immediate) begin
+      @(negedge i_clk);
+    end
     start      = 1'b1;
     rate       = rate_e'(rate_code);
     first_iter = (iter == 1);
@@ -234,12 +237,46 @@ module tb_outer;
     errors += bad;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Soft reset in mid-phase
+  // ---------------------------------------------------------------------------
+  // The interrupted phase runs at another rate, as a later iteration and into
+  // the other decision buffer, so the phase after it must take none of its
+  // state. That phase starts in the first cycle out of the soft reset.
+  task automatic interrupt_phase(int rate_code, int delay);
+    for (int a = 0; a < CW_BITS; a++) begin
+      mem[a]    = LLR_W'($urandom);
+      reads[a]  = 0;
+      writes[a] = 0;
+    end
+    @(negedge i_clk);
+    start      = 1'b1;
+    rate       = rate_e'((rate_code + 1) % 3);
+    first_iter = 1'b0;
+    dbuf       = 1'b0;
+    @(negedge i_clk);
+    start = 1'b0;
+    repeat (delay) @(negedge i_clk);
+    srst = 1'b1;
+    @(negedge i_clk);
+    srst = 1'b0;
+    if (busy || done || |rd_en || |wr_en || dec_wr_en) begin
+      $display("ERROR: soft reset after %0d cycles: busy %0b, requests still active", delay,
+               busy);
+      errors++;
+    end else begin
+      $display("INFO: soft reset after %0d cycles: idle", delay);
+    end
+  endtask
+
   initial begin
     int rate_code;
     int iter;
+    int srst_delay;
 
     errors     = 0;
     start      = 1'b0;
+    srst       = 1'b0;
     rate       = RATE_1_3;
     first_iter = 1'b0;
     dbuf       = 1'b0;
@@ -253,10 +290,16 @@ module tb_outer;
     repeat (2) @(negedge i_clk);
 
     iter = 1;
+    if ($value$plusargs("srst_at=%d", srst_delay)) begin
+      interrupt_phase(rate_code, srst_delay);
+      run_phase(iter, rate_code, iter % 2, 1'b1);
+      repeat (3) @(negedge i_clk);
+      iter++;
+    end
     while (iter <= MAX_PHASES && file_exists(
         $sformatf("%s/outer_out_%0d.hex", case_dir, iter)
     )) begin
-      run_phase(iter, rate_code, iter % 2);
+      run_phase(iter, rate_code, iter % 2, 1'b0);
       repeat (3) @(negedge i_clk);
       iter++;
     end
