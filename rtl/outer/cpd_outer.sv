@@ -230,13 +230,23 @@ module cpd_outer
   end
 
   logic [ENGINES-1:0][2:0][LLR_W-1:0] eng_llr;
+  logic [POS-1:0][LLR_BANKS-1:0][LLR_W-1:0] lane_data;
+
+  // A position uses one lane in every bank, so its lane is picked once for
+  // all engines and each engine then only selects a bank
+  always_comb begin
+    for (int g = 0; g < POS; g++) begin
+      for (int b = 0; b < LLR_BANKS; b++) begin
+        lane_data[g][b] = i_llr_rd_data[b][route_lane_d[ST_ROUTE][g]];
+      end
+    end
+  end
 
   always_comb begin
     for (int e = 0; e < ENGINES; e++) begin
       logic [POS-1:0][LLR_W-1:0] data;
       for (int g = 0; g < POS; g++) begin
-        data[g] = route_keep_d[ST_ROUTE][g]
-                ? i_llr_rd_data[route_bank_d[ST_ROUTE][e][g]][route_lane_d[ST_ROUTE][g]] : '0;
+        data[g] = route_keep_d[ST_ROUTE][g] ? lane_data[g][route_bank_d[ST_ROUTE][e][g]] : '0;
       end
       eng_llr[e][0] = data[0];
       eng_llr[e][1] = route_odd_d[ST_ROUTE] ? data[2] : data[1];
