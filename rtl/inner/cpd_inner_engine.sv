@@ -390,7 +390,9 @@ module cpd_inner_engine
   assign bwd_win   = bwd_tok[BWD_REC].step[STEP_W-1:5];
   assign beta_step = bwd_tok[BWD_REC].valid && bwd_tok[BWD_REC].last;
 
-  // Start of each window from the previous phase, picked a cycle ahead
+  // Start of each window from the previous phase, picked a cycle ahead. The
+  // window number of an idle slot can lie past the stored boundaries, and the
+  // value is then held rather than read out of range.
   assign init_win  = bwd_tok[BWD_REC-1].step[STEP_W-1:5];
 
   always_ff @(posedge i_clk) begin
@@ -398,7 +400,7 @@ module cpd_inner_engine
       beta_init_r <= '0;
     end else if (init_win == last_win_m) begin
       beta_init_r <= LAST_ENGINE ? '0 : i_beta_next;
-    end else begin
+    end else if (init_win < WINDOW_W'(WINS_MAX - 1)) begin
       beta_init_r <= bound_r[init_win+1'b1];
     end
   end
