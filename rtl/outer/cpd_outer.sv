@@ -265,7 +265,10 @@ module cpd_outer
   logic [ENGINES-1:0][DEC_WORD_W-1:0]            dec_word;
   logic [ENGINES-1:0]                            dec_en;
 
-  // Known start of engine 0 and known end of engine 15
+  // Known start of engine 0 and known end of engine 15. The forward start is
+  // taken only in the load cycle, before the schedule has latched the first
+  // iteration flag, so it reads the start input. The backward start is taken
+  // in mid-phase and reads the latched flag.
   always_comb begin
     for (int e = 0; e < ENGINES; e++) begin
       if (e == 0) begin
