@@ -19,6 +19,11 @@ INNER_CASES  := m16_easy:16:2/3:2.4:0.05 m16_hard:16:2/3:1.2:0.05 \
                 m128_easy:128:1/3:1.5:0.05 m128_hard:128:1/2:1.1:0.05 \
                 m16_strong:16:1/3:6.0:0.0 m64_weak:64:1/3:0.3:1.0
 
+# Further soft resets in the interrupted phase, which runs at M=32 for an M=16
+# case and at M=16 otherwise: in the drain after its last window slot, and in
+# its first cycles
+INNER_SRST   := m16_easy:525 m64_hard:330 m128_easy:3
+
 TESTS += test-inner
 
 .PHONY: test-inner
@@ -49,6 +54,13 @@ test-inner: $(INNER_STAMP) $(INNER_BUILD)/tb/cpd_inner_tb
 	    > $(INNER_BUILD)/$$name.log 2>&1; \
 	  grep -E "^(INFO|PASS|FAIL|ERROR)" $(INNER_BUILD)/$$name.log | grep -v "image matches"; \
 	  grep -q "^PASS" $(INNER_BUILD)/$$name.log || fail=1; \
+	done; \
+	for c in $(INNER_SRST); do \
+	  name=$${c%%:*}; \
+	  $(SIM_RUN) $(INNER_BUILD)/tb/cpd_inner_tb +case=$(INNER_BUILD)/cases/$$name +srst_at=$${c##*:} \
+	    > $(INNER_BUILD)/$${name}_srst.log 2>&1; \
+	  grep -E "^(INFO soft|PASS|FAIL|ERROR)" $(INNER_BUILD)/$${name}_srst.log; \
+	  grep -q "^PASS" $(INNER_BUILD)/$${name}_srst.log || fail=1; \
 	done; exit $$fail
 
 # -----------------------------------------------------------------------------
