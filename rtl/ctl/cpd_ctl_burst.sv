@@ -50,7 +50,6 @@ module cpd_ctl_burst
   logic         [BURST_NUM_W-1:0] burst_num_r;
   mode_t                          mode_r;
   logic                           dropped_r;
-
   logic                           in_sync;
   logic                           in_header;
   logic                           after_header;
@@ -62,6 +61,7 @@ module cpd_ctl_burst
   logic                           abandon;
   logic                           ends_early;
   logic                           header_error;
+  logic                           header_new;
   logic                           drop_record;
   burst_state_e                   rest_state;
 
@@ -84,7 +84,7 @@ module cpd_ctl_burst
   assign truncate     = ends_early && !dropped_r && !i_drop;
   assign abandon      = (in_header || (state_r == BST_PAD)) && (new_start || i_los);
   assign follow       = i_frame_start && i_enable;
-  assign header_error = in_header && i_hdr_done && !i_hdr_ok && !new_start && !i_los;
+  assign header_error = header_new && !i_hdr_ok && !i_los;
   assign drop_record  = after_header && i_drop && !dropped_r;
 
   always_comb begin
@@ -99,7 +99,7 @@ module cpd_ctl_burst
       BST_HEADER: begin
         if (i_los) begin
           state_nxt = rest_state;
-        end else if (i_hdr_done) begin
+        end else if (header_new) begin
           state_nxt = i_hdr_ok ? BST_PAD : rest_state;
         end
       end
@@ -146,10 +146,28 @@ module cpd_ctl_burst
       end else if (drop_record) begin
         dropped_r <= 1'b1;
       end
-      if (in_header && i_hdr_done && !new_start) begin
+      if (header_new) begin
         mode_r      <= i_hdr_mode;
         burst_num_r <= i_hdr_burst_num;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Header decisions of abandoned bursts
+  // ---------------------------------------------------------------------------
+  // The last beats of a header that a start abandons are still decided up to
+  // HDR_STALE_CYCLES after the frame pulse. That decision is dropped, because
+  // the header of the new burst takes hundreds of cycles to arrive.
+  logic [HDR_STALE_CYCLES-1:0] start_age_r;
+
+  assign header_new = in_header && i_hdr_done && !new_start && (start_age_r == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_srst) begin
+      start_age_r <= '0;
+    end else begin
+      start_age_r <= {start_age_r[HDR_STALE_CYCLES-2:0], new_start};
     end
   end
 
@@ -191,8 +209,7 @@ module cpd_ctl_burst
       abort_r <= ends_early || abandon;
 
       cnt_burst_r <= follow;
-      cnt_hdr_corrected_r <= in_header && i_hdr_done && i_hdr_ok && i_hdr_corrected
-                             && !new_start && !i_los;
+      cnt_hdr_corrected_r <= header_new && i_hdr_ok && i_hdr_corrected && !i_los;
       cnt_hdr_failed_r <= header_error;
       cnt_truncated_r <= truncate;
       cnt_burst_dropped_r <= drop_record && (i_drop_cw_num == '0);

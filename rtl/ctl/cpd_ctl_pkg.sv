@@ -119,6 +119,9 @@ package cpd_ctl_pkg;
     BST_SYNC    = 3'd5
   } burst_state_e;
 
+  // Cycles from a frame pulse to the last header decision of the burst it ends
+  localparam int HDR_STALE_CYCLES = 2;
+
   // ---------------------------------------------------------------------------
   // Record queue
   // ---------------------------------------------------------------------------

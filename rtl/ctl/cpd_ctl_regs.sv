@@ -78,6 +78,7 @@ module cpd_ctl_regs
   logic  [    TIMEBASE_W-1:0] armed_phase_r;
   logic  [    TIMEBASE_W-1:0] armed_start_r;
   logic                       arm_r;
+  logic                       arm_late_r;
   logic                       arm_pending_r;
   mode_t                      fm_mode_r;
   logic  [  LOOP_SHIFT_W-1:0] loop_kp_r;
@@ -224,6 +225,7 @@ module cpd_ctl_regs
       armed_phase_r <= '0;
       armed_start_r <= '0;
       arm_r         <= 1'b0;
+      arm_late_r    <= 1'b0;
       arm_pending_r <= 1'b0;
       fm_mode_r     <= FM_MODE_RESET;
       loop_kp_r     <= LOOP_KP_RESET;
@@ -262,17 +264,21 @@ module cpd_ctl_regs
       // Arm
       // The armed copies hold still while a start is pending, because cpd_track
       // may read them at any time up to the start.
-      arm_r <= arm_write && !i_srst;
+      arm_r      <= arm_write && !i_srst;
+      arm_late_r <= arm_r;
       if (arm_write && !i_srst) begin
         armed_rate_r  <= ft_rate_r;
         armed_phase_r <= ft_phase_r;
         armed_start_r <= ft_start_r;
       end
+
+      // A frame pulse in the two cycles after an arm pulse comes from the start
+      // that cpd_track fired before taking the new arm, which stays pending.
       if (i_srst || !ft_en_r) begin
         arm_pending_r <= 1'b0;
       end else if (arm_write) begin
         arm_pending_r <= 1'b1;
-      end else if (i_frame_start && ft_en_r) begin
+      end else if (i_frame_start && !arm_r && !arm_late_r) begin
         arm_pending_r <= 1'b0;
       end
 

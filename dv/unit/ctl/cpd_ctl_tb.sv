@@ -313,14 +313,26 @@ module cpd_ctl_tb
     repeat (n) @(negedge clk);
   endtask
 
+  // The header of a burst is decided hundreds of cycles after its frame pulse.
+  // The stand-in keeps a few cycles, because a decision right after a start
+  // belongs to the header that the start abandoned.
+  localparam int HEADER_AFTER_START = 4;
+  longint frame_start_cycle = -HEADER_AFTER_START;
+
   task automatic pulse_frame_start();
+    frame_start_cycle = cycle;
     frame_start = 1'b1;
     field = FIELD_HEADER;
     tick();
     frame_start = 1'b0;
   endtask
 
+  task automatic wait_header_time();
+    while (cycle - frame_start_cycle < HEADER_AFTER_START) tick();
+  endtask
+
   task automatic header(input bit ok, input mode_t mode, input bit corrected = 1'b0);
+    wait_header_time();
     hdr_burst_num = 16'(burst_count);
     cur_burst = burst_count;
     burst_count++;
@@ -570,6 +582,8 @@ module cpd_ctl_tb
       "overflow": test_overflow();
       "reset": test_reset();
       "live": test_live();
+      "arm_race": test_arm_race();
+      "stale_header": test_stale_header();
       default: fail({"unknown test ", test});
     endcase
     errors += u_axil.errors + u_dec.errors;

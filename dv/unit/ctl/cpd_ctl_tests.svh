@@ -478,6 +478,7 @@ task automatic test_srst_states();
   pulse_preset(1'b0);
   pulse_sync(1'b1);
   pulse_frame_start();
+  wait_header_time();
   hdr_burst_num = 16'(burst_count);
   burst_count++;
   hdr_done      = 1'b1;
@@ -761,6 +762,7 @@ endtask
 // record, so a truncated record for the first codeword may appear or not.
 task automatic lose_signal_in_pad(input mode_t mode, input logic [2:0] rest);
   logic [31:0] v;
+  wait_header_time();
   hdr_burst_num = 16'(burst_count);
   cur_burst = burst_count;
   burst_count++;
@@ -968,4 +970,89 @@ task automatic test_live();
   if (EN_ACQ != 0) live_acq();
   else live_forced();
   $display("live: %0d codewords, %0d events", delivered_cw, delivered_events);
+endtask
+
+// -----------------------------------------------------------------------------
+// Arm written as the previous start fires
+// -----------------------------------------------------------------------------
+// cpd_track fires the start it holds and takes the new arm pulse one or two
+// cycles later, so the new start is still pending after the frame pulse.
+task automatic test_arm_race();
+  logic [31:0] v;
+  enable_block();
+  for (int delay = 0; delay < 2; delay++) begin
+    u_axil.write(A_FT_ARM, 32'h1);
+    u_axil.expect_read(A_STATUS, 32'h10, 32'h10);
+    fork
+      u_axil.write(A_FT_ARM, 32'h1);
+      begin
+        do tick(); while (!ft_arm);
+        tick(delay);
+        pulse_frame_start();
+      end
+    join
+    u_axil.read(A_STATUS, v);
+    if (!v[4]) fail($sformatf("arm pulse %0d cycles before the frame pulse: ARM_PENDING clear", delay));
+    pulse_frame_start();
+    u_axil.read(A_STATUS, v);
+    if (v[4]) fail("ARM_PENDING set after the second start fired");
+  end
+  $display("arm_race: arm pulses met frame pulses");
+endtask
+
+// -----------------------------------------------------------------------------
+// Header decision in flight at a start in the header
+// -----------------------------------------------------------------------------
+// The last beats of the abandoned header are decided one or two cycles after
+// the frame pulse of the new burst. The new burst must be followed as if the
+// old header had never been decided.
+task automatic test_stale_header();
+  mode_t       old_mode;
+  mode_t       new_mode;
+  int          stops;
+  int          runs;
+  logic [31:0] v;
+  enable_block();
+  u_sink.ready_percent = 100;
+  runs = 0;
+  for (int gap = 1; gap <= 2; gap++) begin
+    for (int ok = 0; ok < 2; ok++) begin
+      old_mode = random_mode();
+      do new_mode = random_mode(); while (new_mode == old_mode);
+      u_axil.write(A_FT_ARM, 32'h1);
+      pulse_frame_start();
+      tick(30);
+
+      stops = stop_pulses;
+      pulse_frame_start();
+      tick(gap - 1);
+      hdr_burst_num = 16'(burst_count);
+      burst_count++;
+      hdr_done      = 1'b1;
+      hdr_ok        = 1'(ok);
+      hdr_corrected = 1'b0;
+      hdr_mode      = old_mode;
+      tick();
+      hdr_done = 1'b0;
+      expect_state(ST_HEADER, $sformatf("old header %0s %0d cycles after the start",
+                                        ok ? "ok" : "in error", gap));
+      if (stop_pulses != stops) fail("framing stopped by the old header");
+
+      header(1'b1, new_mode);
+      u_axil.expect_read(A_BURST_NUM, 32'(cur_burst));
+      tick(20);
+      accept_cw(0);
+      tick(20);
+      truncate_by_los(1);
+      expect_state(ST_IDLE, "after loss of signal");
+      runs++;
+    end
+  end
+  wait_drained();
+  expect_counter(C_HDR_FAILED, 0);
+  expect_counter(C_TRUNCATED, runs);
+  if (delivered_cw != runs || delivered_events != runs) begin
+    fail($sformatf("%0d codewords and %0d events delivered", delivered_cw, delivered_events));
+  end
+  $display("stale_header: %0d starts with a header decision in flight", runs);
 endtask
