@@ -89,7 +89,8 @@ counts of slot 0 (lane 0 of the symbol's first beat) and of slot 8 (lane 0
 of its second beat) are summed over symbols 8·p to 8·p + 7 into z0 and z1,
 and the bit is one when z1 > z0. A beat of any other field restarts the
 symbol count, so a header is decoded only from 128 consecutive header
-symbols.
+symbols. A pulse on i_abort also restarts it, because after a forced start
+the new header follows the abandoned one with no beat in between.
 
 The extended Hamming decoding of the format chapter then gives the mode.
 o_hdr_done is asserted for one cycle 2 cycles after the last beat of the

@@ -66,6 +66,7 @@ module cpd_cwbuf
       .i_rst_n        (i_rst_n),
       .i_srst         (i_srst),
       .i_beat         (i_beat),
+      .i_abort        (i_abort),
       .i_fm_en        (i_fm_en),
       .i_fm_mode      (i_fm_mode),
       .o_hdr_done     (o_hdr_done),

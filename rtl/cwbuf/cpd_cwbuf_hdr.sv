@@ -14,6 +14,7 @@ module cpd_cwbuf_hdr
     /* verilator lint_off UNUSEDSIGNAL */
     input  beat_t                   i_beat,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                    i_abort,
     input  logic                    i_fm_en,
     input  mode_t                   i_fm_mode,
     output logic                    o_hdr_done,
@@ -68,7 +69,11 @@ module cpd_cwbuf_hdr
       decide_r    <= 1'b0;
     end else begin
       decide_r <= 1'b0;
-      if (i_beat.valid && !header_beat) begin
+
+      // A forced start sends the next header straight after the abandoned
+      // one, with no beat of another field between them, so the abort that
+      // ends the old burst also restarts the symbol count.
+      if (i_abort || (i_beat.valid && !header_beat)) begin
         sym_count_r <= '0;
         zero_sum_r  <= '0;
         one_sum_r   <= '0;

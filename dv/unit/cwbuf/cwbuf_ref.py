@@ -147,16 +147,17 @@ class Stream:
                                     guard if b == beats - 1 else 0x1aa, word))
         return last_index
 
-    def header(self, bits, noise=False):
-        for bit in bits:
-            for _ in range(8):
-                lanes = self.rng.integers(0, 3, 16) if noise else np.zeros(16, dtype=int)
-                lanes[0] = 0 if bit else 1
-                lanes[8] = 1 if bit else 0
-                if noise:
-                    lanes[0] += int(self.rng.integers(0, 2))
-                    lanes[8] += int(self.rng.integers(0, 2))
-                self.symbol(FIELD["header"], lanes, guard=0)
+    def header(self, bits, noise=False, symbols=None):
+        symbols = 8 * len(bits) if symbols is None else symbols
+        for index in range(symbols):
+            bit = bits[index // 8]
+            lanes = self.rng.integers(0, 3, 16) if noise else np.zeros(16, dtype=int)
+            lanes[0] = 0 if bit else 1
+            lanes[8] = 1 if bit else 0
+            if noise:
+                lanes[0] += int(self.rng.integers(0, 2))
+                lanes[8] += int(self.rng.integers(0, 2))
+            self.symbol(FIELD["header"], lanes, guard=0)
 
 
 class Scenario:
@@ -174,8 +175,9 @@ class Scenario:
         self.stream.frame_symbols("preamble", symbols, slot=0)
         self.stream.frame_symbols("sync", min(symbols, 32), slot=5)
 
-    def header_only(self, bits, noise=False):
-        self.preamble(2)
+    def header_only(self, bits, noise=False, preamble=True):
+        if preamble:
+            self.preamble(2)
         self.stream.header(bits, noise)
         done = self.stream.cycle() - 1
         forced, word = self.stream.fm
@@ -444,6 +446,21 @@ def header_scenario(max_m, seed):
     return scenario
 
 
+def header_abort_scenario(max_m, seed):
+    # A start abandons a header after some of its symbols, and the next header
+    # follows with no beat of another field in between, as after a forced start
+    scenario = Scenario("header_abort", max_m, seed)
+    for cut, (m, rate, count) in ((1, (0, 2, 3)), (40, (1, 1, 9)), (127, (2, 0, 0))):
+        scenario.preamble(2)
+        scenario.stream.header(header_code(3, 2, 100), symbols=cut)
+        scenario.stream.idle(2)
+        scenario.stream.abort_at.add(scenario.stream.cycle())
+        scenario.stream.idle(2)
+        scenario.header_only(header_code(m, rate, count), preamble=False)
+    scenario.burst_with_payload(0, 2, 0)
+    return scenario
+
+
 def fill_scenario(max_m, m, seed):
     scenario = Scenario(f"fill_m{16 << m}", max_m, seed)
     scenario.burst_with_payload(m, 2, 2)
@@ -525,7 +542,7 @@ def main():
     parser.add_argument("--only", default=None)
     args = parser.parse_args()
     modes = [0, 1, 2, 3] if args.max_m == 128 else [0, 1, 2]
-    scenarios = [header_scenario(args.max_m, 1)]
+    scenarios = [header_scenario(args.max_m, 1), header_abort_scenario(args.max_m, 2)]
     scenarios += [fill_scenario(args.max_m, m, 10 + m) for m in modes]
     scenarios += [ring_scenario(args.max_m, 20), drop_scenario(args.max_m, 21),
                   abort_scenario(args.max_m, 22), same_cycle_scenario(args.max_m, 23, False),
