@@ -304,8 +304,13 @@ module cpd_track
   assign mode_take = i_mode_valid && win_r.active && !fire && !preset && !i_burst_stop
                      && ((win_r.field == FIELD_HEADER) || (win_r.field == FIELD_PAD));
 
+  // The payload length is reset, because a frame that ends for want of a mode
+  // still copies it into the window after the last pad symbol.
   always_ff @(posedge i_clk) begin
-    if (mode_take) begin
+    if (!i_rst_n || i_srst) begin
+      payload_data_r  <= FRAME_DATA;
+      payload_shift_r <= '0;
+    end else if (mode_take) begin
       payload_data_r  <= SLOT_IDX_W'(FRAME_M << i_mode.m_code);
       payload_shift_r <= LEN_SHIFT_W'(i_mode.m_code);
     end
