@@ -172,7 +172,9 @@ End of a frame
 A frame ends in one of the following ways.
 
 * i_burst_stop from cpd_ctl. The NCO stops at once, and beats not yet
-  emitted are discarded.
+  emitted are discarded. A stop in the cycle after a forced start is
+  ignored, because cpd_ctl decided it before it saw o_frame_start, for the
+  frame that the start ended.
 * Loss of signal (below).
 * A missing mode (above).
 * A new start. Forced timing loads the NCO at S, as above.

@@ -242,6 +242,23 @@ module cpd_track
 
   assign loop_clear = fire || preset || i_burst_stop;
 
+  // A stop in the cycle after a forced start was decided by cpd_ctl before it
+  // saw the frame pulse, so it belongs to the frame that the start ended and
+  // leaves the new one running. The loop clear it also causes is harmless,
+  // because the loop takes no slots in the first window of a frame.
+  logic fired_r;
+  logic stop;
+
+  assign stop = i_burst_stop && !fired_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_srst) begin
+      fired_r <= 1'b0;
+    end else begin
+      fired_r <= fire;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_srst) begin
       win_r         <= '0;
@@ -268,7 +285,7 @@ module cpd_track
       done_r        <= '0;
       frame_start_r <= fire;
       los_wait_r    <= 1'b0;
-    end else if (i_burst_stop) begin
+    end else if (stop) begin
       win_r         <= '0;
       win_r.flush   <= 1'b1;
       done_r        <= '0;
@@ -301,7 +318,7 @@ module cpd_track
     end
   end
 
-  assign mode_take = i_mode_valid && win_r.active && !fire && !preset && !i_burst_stop
+  assign mode_take = i_mode_valid && win_r.active && !fire && !preset && !stop
                      && ((win_r.field == FIELD_HEADER) || (win_r.field == FIELD_PAD));
 
   // The payload length is reset, because a frame that ends for want of a mode

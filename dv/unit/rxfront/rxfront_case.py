@@ -258,6 +258,7 @@ def reference(cfg, cycles, base=0):
     frames = []
     frame = None
     pending = None
+    fired = None
     evt = 0
     err = 0
     cutoffs = []
@@ -277,10 +278,13 @@ def reference(cfg, cycles, base=0):
                 cutoffs.append((frame, t))
             pending = None
             continue
-        if ctl & CTL_STOP and frame is not None and frame.active:
+        # A stop in the cycle after a forced start belongs to the frame that
+        # the start ended
+        if ctl & CTL_STOP and frame is not None and frame.active and fired != t - 1:
             frame.active = False
             cutoffs.append((frame, t))
         if pending is not None and pending[2] == (t + base) % (1 << 32):
+            fired = t
             if frame is not None and frame.active:
                 frame.active = False
                 cutoffs.append((frame, t))
@@ -450,6 +454,7 @@ CASES = {
     "srst": dict(payload_syms=60, extra=["srst"], need="srst"),
     "rst": dict(payload_syms=60, extra=["rst"], wrong_win=0.05, need="rst"),
     "stop": dict(payload_syms=60, extra=["stop"], need="stop"),
+    "stoplate": dict(payload_syms=60, extra=["stoplate"], need="stop"),
     "acq": dict(ft_en=0, pre_syms=60, t_header=25000, eps_ppm=-30.0, rate_ppm=-25.0,
                 need="acq"),
     "limit_low": dict(rate_word=RATE_LOW, eps_ppm=-50.0, kp=0, ki=0, ns=6.0, edge=True,
@@ -466,7 +471,7 @@ def make_case(name, overrides=None):
     rng = np.random.default_rng(p["seed"] + sum(map(ord, name)))
     length = p["mode_m"] + p["mode_m"] // 4
     burst_slots = (HEADER_SYMS + PAD_SYMS) * FRAME_L + p["payload_syms"] * length
-    second = any(x in p["extra"] for x in ("restart", "srst", "rst", "stop"))
+    second = any(x in p["extra"] for x in ("restart", "srst", "rst", "stop", "stoplate"))
     second_header = p["t_header"] + burst_slots * TICKS_PER_SLOT + 237
     last_header = second_header if second else p["t_header"]
     p["cycles"] = last_header // TICKS_PER_WIN + burst_slots // 8 + p["tail"]
@@ -510,6 +515,8 @@ def make_case(name, overrides=None):
             cycles[second_header // TICKS_PER_WIN - 300]["ctl"] |= CTL_STOP
         s2, ph2 = forced_start(p, second_header, rate)
         arm(s2 - 20, rate, ph2, s2)
+        if "stoplate" in p["extra"]:
+            cycles[s2 + 1]["ctl"] |= CTL_STOP
         give_mode(s2, second_header)
         ticks2, _ = photon_ticks(rng, dict(p, t_header=second_header, nb=0.0))
         extra = [[] for _ in range(p["cycles"])]
