@@ -10,7 +10,8 @@ RXF_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno
               -CFLAGS -O0 -j $(SIM_JOBS) --top-module cpd_rxfront_tb $(SIM_VFLAGS)
 RXF_SRC    := rtl/pkg/cpd_pkg.sv $(shell cat rtl/ingest/ingest.f rtl/track/track.f) \
               dv/unit/rxfront/cpd_rxfront_tb.sv
-RXF_INGEST := basic wrap ppm_pos ppm_neg m32 m64 m128 full winerr sat limit_low limit_high
+RXF_INGEST := basic wrap ppm_pos ppm_neg m32 m64 m128 full winerr sat limit_low limit_high \
+              carry_sat watch
 RXF_TRACK  := mode64 nomode los pullin restart stop srst rst acq
 RXF_TESTS  := $(addprefix test-ingest-,$(RXF_INGEST)) $(addprefix test-track-,$(RXF_TRACK))
 

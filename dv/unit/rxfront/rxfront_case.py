@@ -39,6 +39,8 @@ PHASE_MAX = FRAME_L * ONE - 1
 COUNT_MAX = 15
 RATE_LOW = 0x07FF_CB93
 RATE_HIGH = 0x0800_346D
+# Slowest rate hypothesis of the acquisition fold, -50 ppm
+RATE_HYP_LOW = NOMINAL - 6711
 
 FIELD_NONE, FIELD_PREAMBLE, FIELD_SYNC, FIELD_HEADER, FIELD_PAD, FIELD_PAYLOAD = range(6)
 
@@ -189,6 +191,15 @@ class Frame:
             self.stop_target = s + LOOP_DELAY
             self.los = True
 
+    def next_step(self):
+        """Step of the coming window, with a correction due in it."""
+        return self.pending[self.sym][0] if self.sym in self.pending else self.step_base
+
+    def carries(self):
+        """The last tick of the coming window lies past its first open slot."""
+        last = (self.pos + (127 << 20) + (1 << 19)) >> 24
+        return last > (self.pos + self.next_step()) >> 24
+
     def window(self, window, ticks):
         for tick in ticks:
             self.add_event(tick)
@@ -253,8 +264,12 @@ class Frame:
         return out
 
 
-def reference(cfg, cycles, base=0):
-    """Runs the chapter's rules over the cycle list. Returns beats and totals."""
+def reference(cfg, cycles, base=0, shape=None):
+    """Runs the chapter's rules over the cycle list. Returns beats and totals.
+
+    shape(t, frame, cycles), when given, may rewrite the events of cycle t and
+    the controls of later cycles from the state of the running frame.
+    """
     frames = []
     frame = None
     pending = None
@@ -302,6 +317,8 @@ def reference(cfg, cycles, base=0):
         if ctl & CTL_MODE and frame is not None and frame.active:
             if frame.field(frame.sym) in (FIELD_HEADER, FIELD_PAD):
                 frame.mode_m = cfg["mode_m"]
+        if shape is not None:
+            shape(t, frame, cycles)
         ticks = []
         for valid, ts in cyc["lanes"]:
             if not valid:
@@ -324,6 +341,100 @@ def reference(cfg, cycles, base=0):
             b["must"] = int(b["done"] <= end - LATENCY_WINDOWS)
         beats.extend(fb)
     return dict(beats=beats, evt=evt, err=err, frames=frames)
+
+
+# -----------------------------------------------------------------------------
+# Stimulus shaped from the reference state
+# -----------------------------------------------------------------------------
+def slot_ticks(pos, rel):
+    """Ticks of a window at position pos that fall in its slot rel."""
+    return [tau for tau in range(TICKS_PER_WIN)
+            if ((pos + (tau << 20) + (1 << 19)) >> 24) - (pos >> 24) == rel]
+
+
+def lanes_at(t, base, ticks):
+    win = (t + base) % WIN_MOD
+    return [(1, (win << 7) | tick) for tick in ticks]
+
+
+class CarryFill:
+    """Fills the slot carried past a short window from both of its windows.
+
+    Every lane of a window whose last tick lies past its open slot holds an
+    event at tick 127, and every lane of the next window an event of its
+    slot 1, so that the carried slot takes 16 events and saturates.
+    """
+
+    def __init__(self, p, stimulus):
+        self.base = p["base"]
+        self.stimulus = stimulus
+        self.follow = False
+        self.hits = 0
+        self.data_hits = 0
+
+    def __call__(self, t, frame, cycles):
+        if t >= self.stimulus or frame is None or not frame.active:
+            self.follow = False
+            return
+        if self.follow:
+            self.follow = False
+            ticks = slot_ticks(frame.pos, 1)
+            cycles[t]["lanes"] = lanes_at(t, self.base, (ticks * LANES)[:LANES])
+            s, j = frame.sym, (frame.pos >> 24) + 1
+            if j >= frame.sym_len(s):
+                s, j = s + 1, j - frame.sym_len(s)
+            self.hits += 1
+            self.data_hits += int(frame.emits(s) and j < frame.data_len(s))
+        elif frame.carries():
+            cycles[t]["lanes"] = lanes_at(t, self.base, [TICKS_PER_WIN - 1] * LANES)
+            self.follow = True
+
+
+class WatchPreset:
+    """Acquisition presets in a running payload, each just after a short window.
+
+    The short window holds four events in its open slot and four at tick
+    127, past that slot. The preset comes 1, 2 or 3 cycles later, so that
+    the load finds that window, its open slot and its carried slot in each
+    stage of cpd_ingest. Each new frame gets its frame pulse and mode, and
+    the next preset waits for its payload.
+    """
+
+    OFFSETS = (3, 2, 1)
+    SETTLE_SYMS = 40
+    FRAME_DELAY = 50
+    MODE_DELAY = 100
+
+    def __init__(self, p, stimulus, rng):
+        self.base = p["base"]
+        self.rate = p["rate_word"]
+        self.stimulus = stimulus
+        self.rng = rng
+        self.count = p["presets"]
+        self.after = 0
+        self.placed = []
+
+    def __call__(self, t, frame, cycles):
+        if len(self.placed) >= self.count or t < self.after or frame is None or not frame.active:
+            return
+        if frame.header_sym is None or frame.field(frame.sym) != FIELD_PAYLOAD:
+            return
+        if frame.sym - frame.header_sym - HEADER_SYMS - PAD_SYMS < self.SETTLE_SYMS:
+            return
+        offset = self.OFFSETS[len(self.placed) % len(self.OFFSETS)]
+        at = t + offset
+        if not frame.carries() or at + self.FRAME_DELAY + self.MODE_DELAY >= self.stimulus:
+            return
+        done = ((frame.pos + frame.next_step()) >> 24) - (frame.pos >> 24)
+        ticks = slot_ticks(frame.pos, done)[:LANES // 2] + [TICKS_PER_WIN - 1] * (LANES // 2)
+        cycles[t]["lanes"] = lanes_at(t, self.base, ticks)
+        phase = int(self.rng.integers(0, FRAME_L * ONE))
+        cycles[at]["ctl"] |= CTL_PRESET
+        cycles[at]["arm"] = (self.rate, phase, 0)
+        cycles[at + self.FRAME_DELAY]["ctl"] |= CTL_FRAME
+        cycles[at + self.FRAME_DELAY + self.MODE_DELAY]["ctl"] |= CTL_MODE
+        self.placed.append((t, offset))
+        self.after = at + 1
 
 
 # -----------------------------------------------------------------------------
@@ -427,6 +538,8 @@ BASE = dict(
     seed=1,
     rate_word=None,
     edge=False,
+    shape=None,
+    presets=0,
 )
 
 CASES = {
@@ -456,6 +569,11 @@ CASES = {
                       payload_syms=3000, need="overlap"),
     "limit_high": dict(rate_word=RATE_HIGH, eps_ppm=50.0, kp=0, ki=0, ns=6.0, edge=True,
                        payload_syms=3000, need="step_max"),
+    "carry_sat": dict(mode_m=32, rate_word=RATE_LOW, eps_ppm=-50.0, kp=0, ki=0, ns=12.0,
+                      nb=0.05, payload_syms=1500, shape="carry", need="carry_sat"),
+    "watch": dict(mode_m=32, ft_en=0, pre_syms=60, t_header=25000, rate_word=RATE_HYP_LOW,
+                  eps_ppm=-50.0, kp=0, ki=0, ns=12.0, nb=0.05, payload_syms=800, los_syms=0,
+                  shape="watch", presets=4, need="watch"),
 }
 
 
@@ -523,8 +641,14 @@ def make_case(name, overrides=None):
 
     cfg = dict(kp=p["kp"], ki=p["ki"], lock_thr=p["lock_thr"], los_syms=p["los_syms"],
                los_level=p["los_level"], mode_m=p["mode_m"], ft_en=p["ft_en"])
+    shape = None
+    if p["shape"] == "carry":
+        shape = CarryFill(p, len(cycles))
+    elif p["shape"] == "watch":
+        shape = WatchPreset(p, len(cycles), rng)
     idle = dict(lanes=[(0, 0)] * LANES, ctl=0, arm=(0, 0, 0))
-    result = reference(cfg, cycles + [idle] * DRAIN_CYCLES, p["base"])
+    result = reference(cfg, cycles + [idle] * DRAIN_CYCLES, p["base"], shape)
+    result["shape"] = shape
     return p, cfg, cycles, result
 
 
@@ -579,6 +703,18 @@ def check_needs(name, p, cycles, result):
             return hits > 50 and fr.overlap > 20, \
                 f"{hits} windows at the shortest step, {fr.overlap} events in the overlap"
         return hits > 50, f"{hits} windows at the longest step"
+    if need == "carry_sat":
+        shape = result["shape"]
+        return shape.data_hits >= 20, \
+            f"{shape.hits} carried slots filled to 16 events, {shape.data_hits} of them data slots"
+    if need == "watch":
+        placed = result["shape"].placed
+        offsets = sorted({offset for _, offset in placed})
+        payload = sum(1 for fr in frames if fr.mode_m and fr.header_sym is not None
+                      and fr.sym > fr.header_sym + HEADER_SYMS + PAD_SYMS)
+        return offsets == sorted(WatchPreset.OFFSETS) and payload == len(frames), \
+            f"{len(placed)} presets at offsets {offsets} after a short window, " \
+            f"{payload} of {len(frames)} frames reach the payload"
     if need in ("restart", "srst", "rst", "stop"):
         return len(frames) == 2 and frames[1].sym > HEADER_SYMS + PAD_SYMS, "second frame runs"
     return True, "no corner"
