@@ -72,6 +72,12 @@ def reference_background(seed, settings):
 # -----------------------------------------------------------------------------
 # RTL runs
 # -----------------------------------------------------------------------------
+def simulator_errors(path):
+    """Error lines of a simulator log, assertion failures included."""
+    with open(path) as log:
+        return [line.strip() for line in log if "%Error" in line]
+
+
 def rtl_run(sim, out, case, seed, settings):
     stream, mode, expect, _ = acq_case.generate(case, seed)
     rng = acq_case.photon.named_rng(f"acq-lanes-{case}-{seed}")
@@ -80,7 +86,7 @@ def rtl_run(sim, out, case, seed, settings):
         rc = subprocess.call([sim, f"+case={out}"], stdout=log, stderr=subprocess.STDOUT)
     rows = acq_case.read_log(os.path.join(out, "log.txt")) if rc == 0 else []
     if rc != 0 or not any(k == "end" for k, _ in rows):
-        return False, 0, ["simulation failed"]
+        return False, 0, ["simulation failed"] + simulator_errors(os.path.join(out, "sim.log"))
     errors = acq_case.check(stream, expect, settings, rows, ncycles, quiet=True)
     frames = sum(1 for k, _ in rows if k == "frame")
     return not errors, frames, errors
@@ -194,7 +200,7 @@ def watch_set(sim, out, jobs):
             failed += 1
             level["fail"].append(case)
             for line in lines:
-                if line.startswith(("ERROR", "FAIL")):
+                if line.startswith(("ERROR", "FAIL")) or "%Error" in line:
                     print(f"  {case}: {line}")
     print("watch set: level, least payload margin, least preamble margin, failed cases")
     for (ns, nb), level in sorted(levels.items(), key=lambda x: (x[0][1], x[0][0])):
