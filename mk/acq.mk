@@ -5,7 +5,7 @@
 ACQ_BUILD  := $(BUILD_DIR)/acq
 ACQ_BIN    := $(ACQ_BUILD)/obj/tb_acq
 ACQ_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-              -CFLAGS -O1 -j 2 --top-module tb_acq $(SIM_VFLAGS)
+              -CFLAGS $(or $(UNIT_COPT),-O1) -j 2 --top-module tb_acq $(SIM_VFLAGS)
 ACQ_SRC    := $(shell cat rtl/acq/acq.f rtl/ingest/ingest.f rtl/track/track.f | grep -v '^//') \
               dv/unit/acq/tb_acq.sv dv/unit/acq/acq_tb.f
 ACQ_CASES  := ppm0 ppm_pos ppm_neg slip_pos slip_neg full8 nb0 bgonly miss srst reset winerr \

@@ -3,7 +3,7 @@
 # =============================================================================
 
 BUF_BUILD  := $(BUILD_DIR)/buffers
-BUF_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -CFLAGS -O1 -j $(SIM_JOBS) $(SIM_VFLAGS)
+BUF_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -CFLAGS $(or $(UNIT_COPT),-O1) -j $(SIM_JOBS) $(SIM_VFLAGS)
 BUF_PKG    := rtl/pkg/cpd_pkg.sv rtl/common/cpd_ram_sp.sv
 
 TESTS += test-chest test-chest-accuracy
@@ -58,5 +58,5 @@ test-cwbuf test-cwbuf-64:
 	  $(SIM_RUN) $(BUF_BUILD)/cwbuf$(MAX_M_TEST)/obj/tb_cwbuf +case=$(BUF_BUILD)/cwbuf$(MAX_M_TEST)/$$c \
 	    > $(BUF_BUILD)/cwbuf$(MAX_M_TEST)/$$c.log 2>&1; \
 	  echo "$$c: $$(grep -E '^(PASS|FAIL)' $(BUF_BUILD)/cwbuf$(MAX_M_TEST)/$$c.log | tail -1)"; \
-	  grep -q "^PASS" $(BUF_BUILD)/cwbuf$(MAX_M_TEST)/$$c.log || fail=1; \
+	  grep -q "^PASS" $(BUF_BUILD)/cwbuf$(MAX_M_TEST)/$$c.log || { fail=1; test -z "$(STOP_AT_FAIL)" || break; }; \
 	done; exit $$fail

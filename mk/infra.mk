@@ -44,3 +44,14 @@ top-macros:
 	  > $(TOP_MACRO_BUILD)/$(TOP_MACRO_CASE)/sim.log 2>&1; status=$$?; \
 	  grep -E 'MEASURE|MISMATCH|ERROR|TEST' $(TOP_MACRO_BUILD)/$(TOP_MACRO_CASE)/sim.log | head -20; \
 	  test $$status -eq 0 && grep -q '^TEST PASSED' $(TOP_MACRO_BUILD)/$(TOP_MACRO_CASE)/sim.log
+
+# -----------------------------------------------------------------------------
+# Mutant runs
+# -----------------------------------------------------------------------------
+# The mutant runner sets both, because one failing case is enough to kill a
+# mutant and its benches are built once and run briefly. STOP_AT_FAIL=1 ends
+# the case loop of a unit target at its first failing case, and UNIT_COPT
+# replaces the -O1 of the unit benches. Left empty, every case runs and each
+# bench keeps its own level.
+STOP_AT_FAIL ?=
+UNIT_COPT    ?=

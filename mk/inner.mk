@@ -48,7 +48,7 @@ test-inner: $(INNER_STAMP) $(INNER_BUILD)/tb/cpd_inner_tb
 	  $(SIM_RUN) $(INNER_BUILD)/tb/cpd_inner_tb +case=$(INNER_BUILD)/cases/$$name +srst_at=200 \
 	    > $(INNER_BUILD)/$$name.log 2>&1; \
 	  grep -E "^(INFO|PASS|FAIL|ERROR)" $(INNER_BUILD)/$$name.log | grep -v "image matches"; \
-	  grep -q "^PASS" $(INNER_BUILD)/$$name.log || fail=1; \
+	  grep -q "^PASS" $(INNER_BUILD)/$$name.log || { fail=1; test -z "$(STOP_AT_FAIL)" || break; }; \
 	done; exit $$fail
 
 # -----------------------------------------------------------------------------
@@ -71,7 +71,7 @@ test-inner-max64: $(INNER_STAMP) $(INNER_BUILD)/tb64/cpd_inner_tb
 	  $(SIM_RUN) $(INNER_BUILD)/tb64/cpd_inner_tb +case=$(INNER_BUILD)/cases/$$name \
 	    > $(INNER_BUILD)/max64_$$name.log 2>&1; \
 	  grep -E "^(PASS|FAIL|ERROR)" $(INNER_BUILD)/max64_$$name.log; \
-	  grep -q "^PASS" $(INNER_BUILD)/max64_$$name.log || fail=1; \
+	  grep -q "^PASS" $(INNER_BUILD)/max64_$$name.log || { fail=1; test -z "$(STOP_AT_FAIL)" || break; }; \
 	done; exit $$fail
 
 # -----------------------------------------------------------------------------

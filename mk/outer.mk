@@ -8,7 +8,7 @@ OUTER_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(
 # The outer phase and interleaver runs take seconds and are compiled without
 # optimization. The sequencer bench runs for minutes and keeps -O1.
 OUTER_COPT   := -CFLAGS -O0
-DEC_COPT     := -CFLAGS -O1
+DEC_COPT     := -CFLAGS $(or $(UNIT_COPT),-O1)
 OUTER_RTL    := rtl/pkg/cpd_pkg.sv rtl/common/cpd_maxstar.sv rtl/common/cpd_ram_sp.sv \
                 rtl/common/cpd_ram_1r1w.sv $(shell cat rtl/outer/outer.f rtl/dec/dec.f)
 OUTER_DUMP   := PYTHONPATH=dv/model $(PYTHON) dv/model/dump_dec_case.py
@@ -40,7 +40,7 @@ test-outer: outer-cases
 	@fail=0; for c in $(OUTER_CASES); do \
 	  $(SIM_RUN) $(OUTER_BUILD)/tb_outer/tb_outer +case=$(OUTER_BUILD)/cases/$$c > $(OUTER_BUILD)/$$c.log 2>&1; \
 	  grep -E "^(INFO|PASS|FAIL|ERROR)" $(OUTER_BUILD)/$$c.log | grep -v "iteration [2-8] " ; \
-	  grep -q "^PASS" $(OUTER_BUILD)/$$c.log || fail=1; \
+	  grep -q "^PASS" $(OUTER_BUILD)/$$c.log || { fail=1; test -z "$(STOP_AT_FAIL)" || break; }; \
 	done; exit $$fail
 
 # -----------------------------------------------------------------------------
@@ -87,7 +87,7 @@ test-dec-seeds: outer-cases
 	    > $(OUTER_BUILD)/tb_dec_seed$$seed.log 2>&1; \
 	  echo "seed $$seed: $$(grep -E '^(PASS|FAIL)' $(OUTER_BUILD)/tb_dec_seed$$seed.log)"; \
 	  grep -E "^ERROR|%Fatal|%Error" $(OUTER_BUILD)/tb_dec_seed$$seed.log | head -5; \
-	  grep -q "^PASS" $(OUTER_BUILD)/tb_dec_seed$$seed.log || fail=1; \
+	  grep -q "^PASS" $(OUTER_BUILD)/tb_dec_seed$$seed.log || { fail=1; test -z "$(STOP_AT_FAIL)" || break; }; \
 	done; exit $$fail
 
 # -----------------------------------------------------------------------------
