@@ -3,7 +3,7 @@
 # =============================================================================
 
 BUF_BUILD  := $(BUILD_DIR)/buffers
-BUF_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -CFLAGS $(or $(UNIT_COPT),-O1) -j $(SIM_JOBS) $(SIM_VFLAGS)
+BUF_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -CFLAGS -O1 -j $(SIM_JOBS) $(SIM_VFLAGS)
 BUF_PKG    := rtl/pkg/cpd_pkg.sv rtl/common/cpd_ram_sp.sv
 
 TESTS += test-chest test-chest-accuracy

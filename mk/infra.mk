@@ -49,9 +49,11 @@ top-macros:
 # Mutant runs
 # -----------------------------------------------------------------------------
 # The mutant runner sets both, because one failing case is enough to kill a
-# mutant and its benches are built once and run briefly. STOP_AT_FAIL=1 ends
-# the case loop of a unit target at its first failing case, and UNIT_COPT
-# replaces the -O1 of the unit benches. Left empty, every case runs and each
-# bench keeps its own level.
+# mutant. STOP_AT_FAIL=1 ends the case loop of a unit target at its first
+# failing case. UNIT_COPT replaces the -O1 of the sequencer and acquisition
+# benches, whose builds cost more than their short failing runs. The count
+# buffer bench keeps -O1, because without optimization its cases cost more
+# than the build saves. Left empty, every case runs and each bench keeps its
+# own level.
 STOP_AT_FAIL ?=
 UNIT_COPT    ?=
