@@ -5,10 +5,11 @@
 OUTER_BUILD  := $(BUILD_DIR)/outer
 OUTER_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(SIM_JOBS) \
                 $(SIM_VFLAGS)
-# The outer phase and interleaver runs take seconds and are compiled without
-# optimization. The sequencer bench runs for minutes and keeps -O1.
+# The outer phase, interleaver and sequencer benches are compiled without
+# optimization. A sequencer run then takes about twice as long, but an -O1
+# build of that bench costs about 180 CPU-s more than its four runs save.
 OUTER_COPT   := -CFLAGS -O0
-DEC_COPT     := -CFLAGS $(or $(UNIT_COPT),-O1)
+DEC_COPT     := -CFLAGS -O0
 OUTER_RTL    := rtl/pkg/cpd_pkg.sv rtl/common/cpd_maxstar.sv rtl/common/cpd_ram_sp.sv \
                 rtl/common/cpd_ram_1r1w.sv $(shell cat rtl/outer/outer.f rtl/dec/dec.f)
 OUTER_DUMP   := PYTHONPATH=dv/model $(PYTHON) dv/model/dump_dec_case.py
