@@ -166,6 +166,11 @@ def main():
     known = read_known_failures(args.known_failures)
     os.makedirs(args.log_dir, exist_ok=True)
 
+    # Targets run side by side, so the NumPy of the models and reference
+    # scripts keeps to one thread each instead of one a core
+    os.environ.setdefault("OMP_NUM_THREADS", "1")
+    os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
+
     passed = []
     failed = []
     expected = []
