@@ -5,9 +5,9 @@
 OUTER_BUILD  := $(BUILD_DIR)/outer
 OUTER_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(SIM_JOBS) \
                 $(SIM_VFLAGS)
-# The outer phase, interleaver and sequencer benches are compiled without
-# optimization. A sequencer run then takes about twice as long, but an -O1
-# build of that bench costs about 180 CPU-s more than its four runs save.
+# The outer phase, interleaver and decoder (tb_dec) benches are compiled
+# without optimization. A decoder run then takes about twice as long, but an
+# -O1 build of that bench costs about 180 CPU-s more than its four runs save.
 OUTER_COPT   := -CFLAGS -O0
 DEC_COPT     := -CFLAGS -O0
 OUTER_RTL    := rtl/pkg/cpd_pkg.sv rtl/common/cpd_maxstar.sv rtl/common/cpd_ram_sp.sv \
