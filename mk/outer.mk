@@ -5,10 +5,11 @@
 OUTER_BUILD  := $(BUILD_DIR)/outer
 OUTER_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(SIM_JOBS) \
                 $(SIM_VFLAGS)
-# The outer phase and interleaver runs take seconds and are compiled without
-# optimization. The sequencer bench runs for minutes and keeps -O1.
+# The outer phase, interleaver and decoder (tb_dec) benches are compiled
+# without optimization. A decoder run then takes about twice as long, but an
+# -O1 build of that bench costs about 180 CPU-s more than its four runs save.
 OUTER_COPT   := -CFLAGS -O0
-DEC_COPT     := -CFLAGS -O1
+DEC_COPT     := -CFLAGS -O0
 OUTER_RTL    := rtl/pkg/cpd_pkg.sv rtl/common/cpd_maxstar.sv rtl/common/cpd_ram_sp.sv \
                 rtl/common/cpd_ram_1r1w.sv $(shell cat rtl/outer/outer.f rtl/dec/dec.f)
 OUTER_DUMP   := PYTHONPATH=dv/model $(PYTHON) dv/model/dump_dec_case.py
@@ -47,14 +48,15 @@ test-outer: outer-cases
 	@fail=0; for c in $(OUTER_CASES); do \
 	  $(SIM_RUN) $(OUTER_BUILD)/tb_outer/tb_outer +case=$(OUTER_BUILD)/cases/$$c > $(OUTER_BUILD)/$$c.log 2>&1; \
 	  grep -E "^(INFO|PASS|FAIL|ERROR)" $(OUTER_BUILD)/$$c.log | grep -v "iteration [2-8] " ; \
-	  grep -q "^PASS" $(OUTER_BUILD)/$$c.log || fail=1; \
+	  grep -q "^PASS" $(OUTER_BUILD)/$$c.log || { fail=1; test -z "$(STOP_AT_FAIL)" || break; }; \
 	done; \
 	for c in $(OUTER_SRST); do \
+	  test -z "$(STOP_AT_FAIL)" || test $$fail = 0 || break; \
 	  name=$${c%%:*}; \
 	  $(SIM_RUN) $(OUTER_BUILD)/tb_outer/tb_outer +case=$(OUTER_BUILD)/cases/$$name +srst_at=$${c##*:} \
 	    > $(OUTER_BUILD)/$${name}_srst.log 2>&1; \
 	  grep -E "^(PASS|FAIL|ERROR|INFO: soft)" $(OUTER_BUILD)/$${name}_srst.log; \
-	  grep -q "^PASS" $(OUTER_BUILD)/$${name}_srst.log || fail=1; \
+	  grep -q "^PASS" $(OUTER_BUILD)/$${name}_srst.log || { fail=1; test -z "$(STOP_AT_FAIL)" || break; }; \
 	done; exit $$fail
 
 # -----------------------------------------------------------------------------
@@ -101,7 +103,7 @@ test-dec-seeds: outer-cases
 	    > $(OUTER_BUILD)/tb_dec_seed$$seed.log 2>&1; \
 	  echo "seed $$seed: $$(grep -E '^(PASS|FAIL)' $(OUTER_BUILD)/tb_dec_seed$$seed.log)"; \
 	  grep -E "^ERROR|%Fatal|%Error" $(OUTER_BUILD)/tb_dec_seed$$seed.log | head -5; \
-	  grep -q "^PASS" $(OUTER_BUILD)/tb_dec_seed$$seed.log || fail=1; \
+	  grep -q "^PASS" $(OUTER_BUILD)/tb_dec_seed$$seed.log || { fail=1; test -z "$(STOP_AT_FAIL)" || break; }; \
 	done; exit $$fail
 
 # -----------------------------------------------------------------------------
