@@ -67,7 +67,8 @@ TESTS += $(addprefix test-top-,$(TOP_SCENARIOS) $(TOP_LONG))
 # -----------------------------------------------------------------------------
 # One simulator per build option set. Concurrent test targets share it, so
 # the build runs under a lock, and a target that waited on the lock checks
-# again whether the simulator is still out of date.
+# again whether the simulator is still out of date. The simulator takes the
+# time its build started, so a source edited during the build is newer.
 TOP_RTL := $(shell find rtl -name '*.sv' -o -name '*.f' 2>/dev/null)
 
 $(TOP_BUILD)/sim_%/cpd_tb_top: $(TOP_RTL) $(TOP_TB_FILES)
@@ -75,9 +76,10 @@ $(TOP_BUILD)/sim_%/cpd_tb_top: $(TOP_RTL) $(TOP_TB_FILES)
 	@test -f rtl/top/cpd_top.sv || { echo "top sim: rtl/top/cpd_top.sv is missing"; exit 1; }
 	flock $(TOP_BUILD)/sim_$*.lock sh -c '\
 	  if [ -f $@ ] && [ -z "$$(find $^ -newer $@ | head -1)" ]; then exit 0; fi; \
+	  touch $(TOP_BUILD)/sim_$*.start; \
 	  $(VERILATOR) $(TOP_VFLAGS) $(addprefix -G,$(PARAMS_$*)) \
-	    --Mdir $(TOP_BUILD)/sim_$* -f $(TOP_FLIST) $(TOP_TB_FILES) -o cpd_tb_top'
-	@touch $@
+	    --Mdir $(TOP_BUILD)/sim_$* -f $(TOP_FLIST) $(TOP_TB_FILES) -o cpd_tb_top && \
+	  touch -r $(TOP_BUILD)/sim_$*.start $@'
 
 top-sims: $(addprefix $(TOP_BUILD)/sim_,$(addsuffix /cpd_tb_top,$(BUILDS)))
 
