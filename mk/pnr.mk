@@ -104,10 +104,29 @@ netlist-xcheck-top:
 	@test -f $(NETLIST_TOP) || { echo "xcheck: no cpd_top netlist at $(NETLIST_TOP)"; exit 1; }
 	$(XCHECK) --netlist $(NETLIST_TOP) --top cpd_top --out $(NETLIST_BUILD)/xcheck_cpd_top
 
+# -----------------------------------------------------------------------------
+# Top-level test on the netlist
+# -----------------------------------------------------------------------------
 # The top-level testbench uses unpacked structs and concurrent assertions,
 # which Icarus does not compile, so the netlist scenario runs in Verilator
 # from random initial state, with the shell in dv/netlist in place of cpd_top.
-NETLIST_CASE ?= m16-forced
+# The case is one M = 16 codeword at rate 2/3, about 25,000 cycles.
+NETLIST_CASE       ?= netlist-m16
+NETLIST_JOBS       ?= 2
+
+# Every kept module of this many cells or more is verilated and compiled on
+# its own, so that no one step holds the whole netlist. The control file is
+# generated from the netlist's module list.
+NETLIST_HIER_CELLS ?= 20000
+
+# The cover points probe nets inside cpd_top, so an empty cover module stands
+# in for them. Two-state models replace the PDK's flops and latches.
+NETLIST_TB_FILES    = $(filter-out dv/tb/cpd_cover.sv dv/tb/cpd_cover_hb.sv %.vlt,$(TOP_TB_FILES)) \
+                      dv/netlist/cpd_cover_netlist.sv
+NETLIST_VCELLS      = $(filter-out %_SEQ_RVT_TT_220101.v,$(ASAP7_CELLS)) dv/netlist/cpd_asap7_seq.sv
+NETLIST_VFLAGS      = --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint \
+                      -Wno-style -Wno-MULTIDRIVEN --top-module cpd_tb_top $(SIM_XFLAGS) \
+                      -DSYNTHESIS --hierarchical $(TOP_COPT) -j $(NETLIST_JOBS)
 
 netlist-test-top:
 	@test -f $(NETLIST_TOP) || { echo "netlist test: no cpd_top netlist at $(NETLIST_TOP)"; exit 1; }
@@ -115,10 +134,12 @@ netlist-test-top:
 	$(TOP_MODEL) --case $(TOP_CASES)/$(NETLIST_CASE).json --out $(NETLIST_BUILD)/$(NETLIST_CASE)
 	test "$$(cat $(NETLIST_BUILD)/$(NETLIST_CASE)/build.txt)" = default
 	sed -e 's/^module cpd_top\b/module cpd_top_gate/' $(NETLIST_TOP) > $(NETLIST_BUILD)/cpd_top_gate.v
-	$(VERILATOR) $(TOP_VBASE) -CFLAGS -O1 -j 3 \
-	  --x-initial unique --x-assign unique -Wno-MULTIDRIVEN -DSYNTHESIS \
-	  --Mdir $(NETLIST_BUILD)/sim_gate rtl/pkg/cpd_pkg.sv dv/netlist/cpd_top_netlist.sv \
-	  $(NETLIST_BUILD)/cpd_top_gate.v $(ASAP7_CELLS) $(NETLIST_MODELS) $(TOP_TB_FILES) -o cpd_tb_top
+	$(PYTHON) dv/netlist/hier_blocks.py --netlist $(NETLIST_BUILD)/cpd_top_gate.v --top cpd_top_gate \
+	  --min-cells $(NETLIST_HIER_CELLS) --out $(NETLIST_BUILD)/cpd_top_gate.vlt
+	/usr/bin/time -v -o $(NETLIST_BUILD)/build_time.txt $(VERILATOR) $(NETLIST_VFLAGS) \
+	  --Mdir $(NETLIST_BUILD)/sim_gate $(NETLIST_BUILD)/cpd_top_gate.vlt rtl/pkg/cpd_pkg.sv \
+	  dv/netlist/cpd_top_netlist.sv $(NETLIST_BUILD)/cpd_top_gate.v $(NETLIST_VCELLS) \
+	  $(NETLIST_MODELS) $(NETLIST_TB_FILES) -o cpd_tb_top
 	$(NETLIST_BUILD)/sim_gate/cpd_tb_top +verilator+rand+reset+2 +verilator+seed+1 \
 	  $$(cat $(NETLIST_BUILD)/$(NETLIST_CASE)/plusargs.txt) > $(NETLIST_BUILD)/$(NETLIST_CASE)/sim.log 2>&1; \
 	  status=$$?; grep -E 'MISMATCH|ERROR|WATCHDOG|TEST' $(NETLIST_BUILD)/$(NETLIST_CASE)/sim.log | head -40; \
