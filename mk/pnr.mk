@@ -110,7 +110,8 @@ netlist-xcheck-top:
 # The top-level testbench uses unpacked structs and concurrent assertions,
 # which Icarus does not compile, so the netlist scenario runs in Verilator
 # from random initial state, with the shell in dv/netlist in place of cpd_top.
-# The case is one M = 16 codeword at rate 2/3, about 25,000 cycles.
+# The case is one M = 16 codeword at rate 2/3, about 23,000 cycles with its
+# decode.
 NETLIST_CASE       ?= netlist-m16
 NETLIST_JOBS       ?= 2
 

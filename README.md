@@ -254,12 +254,71 @@ and cpd_pnr_outer, cpd_pnr_llr_bank and the inner engine were not run.
 
 ### Netlist checks
 
-`make netlist-xcheck LAYOUT=<name>` runs a gate netlist in Icarus with the
-ASAP7 cell models from unknown initial state and fails if any control
-output is unknown after reset. It passes on the cpd_seq routed netlist and
-on the synthesized cpd_chest, cpd_ctl, cpd_pnr_outer and cpd_pnr_inner
-netlists. The top-level test on the synthesized cpd_top netlist
-(`make netlist-test-top`) has not run, because no cpd_top netlist exists.
+`make netlist-xcheck LAYOUT=<name>` and `make netlist-xcheck-top` run a gate
+netlist in Icarus from unknown initial state and fail if any control output
+is unknown after reset. Before Icarus reads the netlist,
+`dv/netlist/cell_inline.py` rewrites each combinational ASAP7 cell as a table
+primitive that lists the output of the cell's own gate network for every 0,
+1 and X input, and expands each flop into the primitives of its PDK model.
+On the synthesized inner engine the rewritten and the original netlist gave
+the same four-state output traces over 300 cycles of random inputs with X
+and Z injected. The check passed on the cpd_seq routed netlist and on the
+synthesized cpd_chest, cpd_ctl, cpd_pnr_outer and cpd_pnr_inner netlists
+before the rewrite was added, and on the synthesized cpd_inner_engine
+after it.
+
+`make netlist-test-top` runs the netlist-m16 scenario (one M=16 codeword at
+rate 2/3, checked against the model) in Verilator from random initial state,
+with the synthesized cpd_top behind the shell in `dv/netlist`. The bench
+takes an empty cover module, because the cover points probe nets that the
+netlist does not keep, and two-state flop and latch models in place of the
+PDK's, whose table primitives Verilator evaluates on every change of a
+flop's data input. Every kept module of 20,000 cells or more
+(`NETLIST_HIER_CELLS`) is verilated and compiled as a hierarchical block,
+from a control file that `dv/netlist/hier_blocks.py` generates from the
+netlist's module list, so that no single step holds the whole netlist.
+`NETLIST_JOBS` sets the parallel jobs (2 by default), and
+`NETLIST_CASE=m16-forced` runs the three-codeword scenario instead.
+
+The costs were measured on the synthesized cpd_inner_engine (64,226 cells)
+and one of its branch blocks (9,614 cells), on the shared 8-core machine at
+a load average of 25 to 30, so wall times are long by a factor of about
+three. The table gives CPU time.
+
+| Run | Cells | CPU time | Peak memory | Per cell |
+|-----|------:|---------:|------------:|---------:|
+| Icarus compile, PDK cell modules | 64,226 | 11.3 s | 691 MB | 10.8 kB |
+| Icarus run (X check), PDK cell modules | 64,226 | 8.8 s | 241 MB | 3.8 kB |
+| Icarus compile, rewritten cells | 64,226 | 5.7 s | 232 MB | 3.6 kB |
+| Icarus run (X check), rewritten cells | 64,226 | 3.0 s | 64 MB | 1.0 kB |
+| Verilator build, previous flags (line coverage on) | 64,226 | stopped after 19 min (wall), two thirds built | 2.35 GB | |
+| Verilator build, no coverage, PDK flops, flat | 64,226 | 509 s | 2.48 GB | 7.9 ms |
+| Verilator build, PDK flops, flat | 9,614 | 86 s | 1.00 GB | |
+| Verilator build, two-state flops, flat | 9,614 | 86 s | 0.79 GB | |
+| Verilator build, two-state flops, hierarchical (3 blocks) | 64,226 | 946 s | 2.56 GB | 14.7 ms |
+
+The flat 64,226-cell model with the PDK flops ran 1.4 ms a cycle under
+random inputs, and the hierarchical one with two-state flops 0.095 ms. On
+the branch block the two-state flops cut the C++ from 9.0 MB to 6.0 MB and
+the run time from 0.49 s to 0.05 s for 5,000 cycles. About 40 s of each
+build is the Verilator run-time library. The hierarchical build took more
+CPU time than the flat one, because each block is verilated on its own
+(20 to 50 s each) and the pass over the engine's own 17,000 cells and the
+block boundaries made half of the 65 MB of C++. Its largest single process
+was that pass, at 1.23 GB.
+
+Scaled linearly to the 2.7 million cells of cpd_top, the Icarus X check
+needs about 9.7 GB and 4 minutes of CPU to compile, and 2.7 GB and 2
+minutes to run, where the PDK cell modules would need 29 GB to compile. A
+flat Verilator build would need about 60 GB in one process and 6 hours of
+CPU, so the hierarchical build is the only one that fits in memory. At
+14.7 ms a cell it needs about 11 hours of CPU, which is 5.5 hours with 2
+jobs or about 1.5 hours with 8 jobs on an otherwise idle machine. Each of
+its steps holds one block's own logic, so its peak depends on how much
+logic the netlist keeps directly in cpd_llrmem and cpd_outer, which is not
+known until the netlist exists. The scenario then runs in about 2 minutes.
+Neither check has run on the cpd_top netlist, because no cpd_top netlist
+exists.
 
 ## Known issues
 
