@@ -26,19 +26,26 @@ class CheckError(Exception):
     pass
 
 
-# Top module ports of a flat or hierarchical netlist
+# Top module ports of a flat or hierarchical netlist, read line by line so
+# that a full-size netlist is never held whole
 def read_ports(netlist, top):
-    text = Path(netlist).read_text()
-    match = re.search(rf"^module\s+{re.escape(top)}\s*\(.*?\);(.*?)^endmodule", text, re.S | re.M)
-    if not match:
-        raise CheckError(f"no module {top} in {netlist}")
+    header = re.compile(rf"^module\s+{re.escape(top)}\s*\(")
     ports = []
-    for line in match.group(1).splitlines():
-        port = PORT_RE.match(line)
-        if port:
-            direction, msb, lsb, name = port.groups()
-            width = abs(int(msb) - int(lsb)) + 1 if msb is not None else 1
-            ports.append((direction, name, width))
+    found = False
+    with open(netlist) as text:
+        for line in text:
+            if not found:
+                found = bool(header.match(line))
+                continue
+            if line.startswith("endmodule"):
+                break
+            port = PORT_RE.match(line)
+            if port:
+                direction, msb, lsb, name = port.groups()
+                width = abs(int(msb) - int(lsb)) + 1 if msb is not None else 1
+                ports.append((direction, name, width))
+    if not found:
+        raise CheckError(f"no module {top} in {netlist}")
     if not ports:
         raise CheckError(f"no ports in module {top}")
     return ports
