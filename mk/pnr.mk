@@ -125,9 +125,13 @@ NETLIST_HIER_CELLS ?= 20000
 NETLIST_TB_FILES    = $(filter-out dv/tb/cpd_cover.sv dv/tb/cpd_cover_hb.sv %.vlt,$(TOP_TB_FILES)) \
                       dv/netlist/cpd_cover_netlist.sv
 NETLIST_VCELLS      = $(filter-out %_SEQ_RVT_TT_220101.v,$(ASAP7_CELLS)) dv/netlist/cpd_asap7_seq.sv
+# The gate model is compiled without optimization. On the inner engine this
+# halved the build and made the run 2.8 times slower, which at full size
+# saves hours of build for minutes of run.
+NETLIST_COPT       := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 NETLIST_VFLAGS      = --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint \
                       -Wno-style -Wno-MULTIDRIVEN --top-module cpd_tb_top $(SIM_XFLAGS) \
-                      -DSYNTHESIS --hierarchical $(TOP_COPT) -j $(NETLIST_JOBS)
+                      -DSYNTHESIS --hierarchical $(NETLIST_COPT) -j $(NETLIST_JOBS)
 
 netlist-test-top:
 	@test -f $(NETLIST_TOP) || { echo "netlist test: no cpd_top netlist at $(NETLIST_TOP)"; exit 1; }

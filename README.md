@@ -296,27 +296,30 @@ three. The table gives CPU time.
 | Verilator build, PDK flops, flat | 9,614 | 86 s | 1.00 GB | |
 | Verilator build, two-state flops, flat | 9,614 | 86 s | 0.79 GB | |
 | Verilator build, two-state flops, hierarchical (3 blocks) | 64,226 | 946 s | 2.56 GB | 14.7 ms |
+| Verilator build, as above with C++ at -O0 | 64,226 | 470 s | 2.51 GB | 7.3 ms |
 
 The flat 64,226-cell model with the PDK flops ran 1.4 ms a cycle under
-random inputs, and the hierarchical one with two-state flops 0.095 ms. On
-the branch block the two-state flops cut the C++ from 9.0 MB to 6.0 MB and
-the run time from 0.49 s to 0.05 s for 5,000 cycles. About 40 s of each
-build is the Verilator run-time library. The hierarchical build took more
-CPU time than the flat one, because each block is verilated on its own
-(20 to 50 s each) and the pass over the engine's own 17,000 cells and the
-block boundaries made half of the 65 MB of C++. Its largest single process
-was that pass, at 1.23 GB.
+random inputs, and the hierarchical one with two-state flops 0.095 ms at
+-O1 and 0.27 ms at -O0. On the branch block the two-state flops cut the C++
+from 9.0 MB to 6.0 MB and the run time from 0.49 s to 0.05 s for 5,000
+cycles. About 40 s of each build is the Verilator run-time library. The
+hierarchical build took more CPU time than the flat one, because each block
+is verilated on its own (20 to 50 s each) and the pass over the engine's
+own 17,000 cells and the block boundaries made half of the 65 MB of C++.
+Its largest single process was that pass, at 1.23 GB. `make
+netlist-test-top` compiles the gate model at -O0.
 
 Scaled linearly to the 2.7 million cells of cpd_top, the Icarus X check
 needs about 9.7 GB and 4 minutes of CPU to compile, and 2.7 GB and 2
 minutes to run, where the PDK cell modules would need 29 GB to compile. A
 flat Verilator build would need about 60 GB in one process and 6 hours of
 CPU, so the hierarchical build is the only one that fits in memory. At
-14.7 ms a cell it needs about 11 hours of CPU, which is 5.5 hours with 2
-jobs or about 1.5 hours with 8 jobs on an otherwise idle machine. Each of
-its steps holds one block's own logic, so its peak depends on how much
-logic the netlist keeps directly in cpd_llrmem and cpd_outer, which is not
-known until the netlist exists. The scenario then runs in about 2 minutes.
+7.3 ms a cell it needs about 5.5 hours of CPU, which is 2.7 hours with 2
+jobs or about 45 minutes with 8 jobs on an otherwise idle machine, and the
+scenario then runs in about 5 minutes. Each step of the build holds one
+block's own logic, so its peak depends on how much logic the netlist keeps
+directly in cpd_llrmem and cpd_outer, which is not known until the netlist
+exists.
 Neither check has run on the cpd_top netlist, because no cpd_top netlist
 exists.
 
