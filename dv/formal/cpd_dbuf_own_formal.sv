@@ -349,7 +349,7 @@ module cpd_dbuf_own_formal
     inv[26] = (!u_dbuf.ld_last_r || (u_dbuf.ld_valid_r && !u_dbuf.rd_run_r));
     inv[27] = (!u_dbuf.wd_last_r || (u_dbuf.wd_valid_r && !u_dbuf.rd_run_r && !u_dbuf.ld_valid_r));
     inv[28] = (!crc_done || !crc_busy);
-    inv[29] = (!u_dbuf.drain_run_r || (gap_r == GAP_W'(u_dbuf.drain_cnt_r)));
+    inv[29] = (!u_dbuf.drain_run_r || (gap_r + GAP_W'(1) == GAP_W'(u_dbuf.drain_cnt_r)));
     inv[31] = (out_tokens[0] <= 1) && (out_tokens[1] <= 1);
     inv[30] = ((u_dbuf.dec_writes & (u_dbuf.crc_rd | u_dbuf.out_rd)) == '0);
   end

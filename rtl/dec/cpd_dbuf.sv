@@ -150,38 +150,32 @@ module cpd_dbuf
   end
 
   // ---------------------------------------------------------------------------
-  // Staging of the engine words
-  // ---------------------------------------------------------------------------
-  logic [ENGINES-1:0][DEC_WORD_W-1:0] stage_r;
-  logic                               stage_buf_r;
-  logic [ FILL_W-1:0]                 stage_bits_r;
-  logic [  POS_W-1:0]                 stage_seg_r;
-  logic [  POS_W-1:0]                 seg_bits;
-  logic [  POS_W-1:0]                 word_left;
-
-  assign seg_bits  = seg_bits_of(i_dec_rate);
-  assign word_left = seg_bits - POS_W'({i_dec_wr_word, SHIFT_W'(0)});
-
-  always_ff @(posedge i_clk) begin
-    if (i_dec_wr_en) begin
-      stage_r      <= i_dec_wr_data;
-      stage_buf_r  <= i_dec_wr_buf;
-      stage_seg_r  <= seg_bits;
-      stage_bits_r <= (word_left >= POS_W'(WORD_W)) ? FILL_W'(WORD_W) : FILL_W'(word_left);
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Drain: two read-modify-writes an engine word
   // ---------------------------------------------------------------------------
   // Engine e's word k starts at bit e*S + 64k of the codeword and lands in two
   // neighbouring RAM words. Each half is merged under a mask with what the
   // RAM holds, so the bits of the neighbouring word, or of the next engine's
-  // segment, survive. The staged words are read by cycle 31 of the drain,
-  // which lets the next flush arrive 32 cycles after the last.
+  // segment, survive.
+  //
+  // The engine words are read from the outer decoder's output registers,
+  // which hold them until the next hand-over. A copy here would put 1,024
+  // flops straight behind input ports, and each would need its own hold delay
+  // chain. The first merge is taken in the hand-over cycle, so the drain ends
+  // within the 32 cycles that the words are held.
   logic                 drain_run_r;
   logic [  DRAIN_W-1:0] drain_cnt_r;
   logic [    POS_W-1:0] drain_pos_r;
+  logic                 drain_buf_r;
+  logic [   FILL_W-1:0] drain_fill_r;
+  logic [    POS_W-1:0] drain_seg_r;
+  logic [    POS_W-1:0] seg_bits;
+  logic [    POS_W-1:0] word_left;
+  logic [   FILL_W-1:0] word_fill;
+  logic                 drain_active;
+  logic [  DRAIN_W-1:0] drain_idx;
+  logic [    POS_W-1:0] drain_pos;
+  logic                 drain_buf;
+  logic [   FILL_W-1:0] drain_fill;
   logic [    ENG_W-1:0] drain_eng;
   logic                 drain_high;
   logic [   WORD_W-1:0] drain_bits;
@@ -194,18 +188,30 @@ module cpd_dbuf
   logic [DB_ADDR_W-1:0] op_addr;
   logic                 drain_last;
 
-  assign drain_eng = drain_cnt_r[DRAIN_W-1:1];
-  assign drain_high = drain_cnt_r[0];
-  assign drain_last = drain_cnt_r == DRAIN_W'(2 * ENGINES - 1);
-  assign drain_mask = mask_below((BIT_CNT_W + 1)'(stage_bits_r));
-  assign drain_bits = stage_r[drain_eng] & drain_mask;
+  // Hand-over fields
+  assign seg_bits  = seg_bits_of(i_dec_rate);
+  assign word_left = seg_bits - POS_W'({i_dec_wr_word, SHIFT_W'(0)});
+  assign word_fill = (word_left >= POS_W'(WORD_W)) ? FILL_W'(WORD_W) : FILL_W'(word_left);
 
-  assign drain_data_sh = (2 * WORD_W)'(drain_bits) << drain_pos_r[SHIFT_W-1:0];
-  assign drain_mask_sh = (2 * WORD_W)'(drain_mask) << drain_pos_r[SHIFT_W-1:0];
+  // Current merge
+  assign drain_active = i_dec_wr_en || drain_run_r;
+  assign drain_idx    = i_dec_wr_en ? '0 : drain_cnt_r;
+  assign drain_pos    = i_dec_wr_en ? POS_W'({i_dec_wr_word, SHIFT_W'(0)}) : drain_pos_r;
+  assign drain_buf    = i_dec_wr_en ? i_dec_wr_buf : drain_buf_r;
+  assign drain_fill   = i_dec_wr_en ? word_fill : drain_fill_r;
+
+  assign drain_eng  = drain_idx[DRAIN_W-1:1];
+  assign drain_high = drain_idx[0];
+  assign drain_last = drain_cnt_r == DRAIN_W'(2 * ENGINES - 1);
+  assign drain_mask = mask_below((BIT_CNT_W + 1)'(drain_fill));
+  assign drain_bits = i_dec_wr_data[drain_eng] & drain_mask;
+
+  assign drain_data_sh = (2 * WORD_W)'(drain_bits) << drain_pos[SHIFT_W-1:0];
+  assign drain_mask_sh = (2 * WORD_W)'(drain_mask) << drain_pos[SHIFT_W-1:0];
   assign op_data = drain_high ? drain_data_sh[2*WORD_W-1:WORD_W] : drain_data_sh[WORD_W-1:0];
   assign op_mask = drain_high ? drain_mask_sh[2*WORD_W-1:WORD_W] : drain_mask_sh[WORD_W-1:0];
-  assign op_addr = drain_pos_r[POS_W-1:SHIFT_W] + DB_ADDR_W'(drain_high);
-  assign op_en = drain_run_r && (op_mask != '0);
+  assign op_addr = drain_pos[POS_W-1:SHIFT_W] + DB_ADDR_W'(drain_high);
+  assign op_en = drain_active && (op_mask != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_srst) begin
@@ -213,7 +219,7 @@ module cpd_dbuf
       drain_cnt_r <= '0;
     end else if (i_dec_wr_en) begin
       drain_run_r <= 1'b1;
-      drain_cnt_r <= '0;
+      drain_cnt_r <= DRAIN_W'(1);
     end else if (drain_run_r) begin
       drain_cnt_r <= drain_cnt_r + DRAIN_W'(1);
       if (drain_last) begin
@@ -222,11 +228,15 @@ module cpd_dbuf
     end
   end
 
+  // Merge 0 is a low half, so the position is loaded unchanged
   always_ff @(posedge i_clk) begin
     if (i_dec_wr_en) begin
-      drain_pos_r <= POS_W'({i_dec_wr_word, SHIFT_W'(0)});
+      drain_pos_r  <= drain_pos;
+      drain_buf_r  <= i_dec_wr_buf;
+      drain_fill_r <= word_fill;
+      drain_seg_r  <= seg_bits;
     end else if (drain_run_r && drain_high) begin
-      drain_pos_r <= drain_pos_r + stage_seg_r;
+      drain_pos_r <= drain_pos_r + drain_seg_r;
     end
   end
 
@@ -253,7 +263,7 @@ module cpd_dbuf
   end
 
   always_ff @(posedge i_clk) begin
-    merge_buf_r  <= stage_buf_r;
+    merge_buf_r  <= drain_buf;
     merge_addr_r <= op_addr;
     merge_data_r <= op_data;
     merge_mask_r <= op_mask;
@@ -264,7 +274,7 @@ module cpd_dbuf
 
   always_comb begin
     for (int b = 0; b < DBUFS; b++) begin
-      drain_busy[b] = (drain_run_r && (stage_buf_r == 1'(b)))
+      drain_busy[b] = (drain_active && (drain_buf == 1'(b)))
                    || (merge_valid_r && (merge_buf_r == 1'(b)))
                    || (wr_valid_r && (wr_buf_r == 1'(b)));
       ram_wr_en[b] = wr_valid_r && (wr_buf_r == 1'(b));
@@ -436,7 +446,7 @@ module cpd_dbuf
 
   always_comb begin
     for (int b = 0; b < DBUFS; b++) begin
-      drain_rd[b] = op_en && (stage_buf_r == 1'(b));
+      drain_rd[b] = op_en && (drain_buf == 1'(b));
       crc_rd[b] = rd_run_r && (crc_buf_r == 1'(b));
       out_rd[b] = i_out_rd_en && (i_out_rd_buf == 1'(b));
       ram_rd_en[b] = drain_rd[b] || crc_rd[b] || out_rd[b];
@@ -453,14 +463,10 @@ module cpd_dbuf
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  // Buffers that the outer decoder writes, through the staging or the drain
+  // Buffers that the outer decoder writes, from the hand-over to the last merge
   logic [DBUFS-1:0] dec_writes;
 
-  always_comb begin
-    for (int b = 0; b < DBUFS; b++) begin
-      dec_writes[b] = drain_busy[b] || (i_dec_wr_en && (i_dec_wr_buf == 1'(b)));
-    end
-  end
+  assign dec_writes = drain_busy;
 
 `ifdef FORMAL
   always_ff @(posedge i_clk) begin
@@ -494,8 +500,7 @@ module cpd_dbuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
     i_dec_wr_en |-> owned_r[i_dec_wr_buf]);
   a_flush_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
-    i_dec_wr_en |-> (!drain_run_r || drain_last));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) i_dec_wr_en |-> !drain_run_r);
   a_one_reader :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) $onehot0(
       {drain_rd[0], crc_rd[0], out_rd[0]}
@@ -504,8 +509,8 @@ module cpd_dbuf
   ));
   a_merge_no_hazard :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
-    op_en |-> !((merge_valid_r && (merge_addr_r == op_addr) && (merge_buf_r == stage_buf_r))
-             || (wr_valid_r && (wr_addr_r == op_addr) && (wr_buf_r == stage_buf_r))));
+    op_en |-> !((merge_valid_r && (merge_addr_r == op_addr) && (merge_buf_r == drain_buf))
+             || (wr_valid_r && (wr_addr_r == op_addr) && (wr_buf_r == drain_buf))));
   a_out_sequential :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_out_rd_en |-> ((i_out_rd_addr == '0) || (i_out_rd_addr == out_next_r)));
