@@ -62,3 +62,13 @@ export MACRO_PLACE_HALO   = 2 2
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL           = $(SYN_ROOT)/syn/pnr_hold.tcl
 
+
+# -----------------------------------------------------------------------------
+# Per-layout settings
+# -----------------------------------------------------------------------------
+# The decision buffer's ports reach flops and macro pins through little logic,
+# and its hold repair runs on placement parasitics. A margin of 20 ps keeps the
+# repaired paths positive at the fast corner once the routed parasitics are in.
+ifeq ($(DESIGN_NAME),cpd_dbuf)
+export HOLD_SLACK_MARGIN  = 20
+endif
