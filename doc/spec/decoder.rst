@@ -285,22 +285,25 @@ Synthesis           3 fakeregfile_64x64 a buffer
 Each outer engine collects the decisions of two windows in a 64-bit word,
 local steps 64·k to 64·k + 63, and the 16 engines hand their words over
 together at the end of every second window slot and at the end of the
-phase. The words are held in one staging register an engine. Because a
-segment starts at bit e·S, which is not a multiple of 64, the word of
-engine e lands in two neighbouring RAM words. The drain therefore takes the
-engines in order and makes two masked read-modify-writes for each, one for
-each RAM word, which leaves the bits of the neighbouring step words and
-segments as they are. A drain takes 32 cycles and its last write follows
-2 cycles later. Hand-overs are at least 32 cycles apart, so the staged
-words of one hand-over have all been read when the next arrives. The last
-drain of a phase ends about 33 cycles after the phase.
+phase. Each engine holds its word in its own output register from the
+hand-over cycle, in which i_dec_wr_en is asserted, until the next
+hand-over, and the decision buffer reads the words there without a copy of
+its own. Because a segment starts at bit e·S, which is not a multiple of
+64, the word of engine e lands in two neighbouring RAM words. The drain
+therefore takes the engines in order and makes two masked read-modify-writes
+for each, one for each RAM word, which leaves the bits of the neighbouring
+step words and segments as they are. The drain takes 32 cycles, starting
+in the hand-over cycle, and its last write follows 2 cycles later.
+Hand-overs are at least 32 cycles apart, so the drain has read every word
+of one hand-over before the next one replaces them. The last drain of a
+phase ends about 32 cycles after the phase.
 
 The CRC pass starts with the next inner phase, or after the last outer
 phase, and waits until the drain of its buffer has ended. It then reads
 words 0 to ceil((K+32)/64) − 1 at one word a cycle, XORs each with the next
 64 bits of s[k], masks the bits past K+31 and steps the CRC register by 64
-bits a cycle. At rate 2/3 a final pass ends about 211 cycles after it starts,
-of which about 33 are spent waiting for the drain.
+bits a cycle. At rate 2/3 a final pass ends about 210 cycles after it starts,
+of which about 32 are spent waiting for the drain.
 
 The output reads the words of a record in order from word 0, one a cycle,
 with a latency of 2 cycles. Each word is descrambled with the same sequence

@@ -501,6 +501,10 @@ module cpd_dbuf
     i_dec_wr_en |-> owned_r[i_dec_wr_buf]);
   a_flush_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) i_dec_wr_en |-> !drain_run_r);
+  a_words_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) drain_run_r |-> $stable(
+      i_dec_wr_data
+  ));
   a_one_reader :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) $onehot0(
       {drain_rd[0], crc_rd[0], out_rd[0]}
