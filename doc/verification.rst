@@ -265,6 +265,26 @@ ahead of it, which is therefore in flight at the reset and must be finished
 intact. Early stopping is off in such a case, so no decode ends before the
 reset.
 
+The second draw (``--draw 2``, targets test-top-rand2-N) takes the case
+of the first draw of the same seed and adds the items below from a random
+stream of its own, so the first draw of every seed is unchanged. Its case is
+named rand2-N, which gives it photons and data of its own. Percentages are
+again per burst or per case.
+
+=================== ============================================================
+Item                Draw
+=================== ============================================================
+Data                All-zero user data (10%)
+Declared count      9 to 128 codewords for a cut burst (40% of cut bursts)
+Short gap           1 to 255 slots where the first draw gave none (25%)
+Drift               −1 to 1 ppm/s (30%)
+Loop settings       KP 7 to 11, KI 9 to 13, LOCK_THR 0x40 to 0x2000, LOS.LEVEL
+                    1 to 3 and LOS.SYMS 0 or 8 to 48 (30%)
+Late arm            FT_ARM written between 800 cycles after the previous start
+                    and 100 cycles before its own, so in the payload of the
+                    burst before or in the gap (25%, not with a soft reset)
+=================== ============================================================
+
 The model times the decoder and the output only roughly. A draw whose drop
 outcome lies within 1,500 cycles of that timing, or whose held record may
 not have started 800 cycles before the reset, is drawn again with the next
@@ -272,8 +292,10 @@ attempt number, up to 8 times. The seed fails when no attempt is usable.
 
 CI runs test-top-rand-9, -12, -18 and -19 on the default build.
 ``make top-random`` runs the seeds in RAND_SEEDS (1 to 20 by default) on the
-build RAND_BUILD, RAND_JOBS at a time, and writes one line per seed to
-``build/top/rand-summary.txt``.
+build RAND_BUILD with the draw RAND_DRAW, RAND_JOBS at a time, and writes
+one line per seed with its result and wall time to
+``build/top/rand-summary.txt`` (``rand2-summary.txt`` for the second draw,
+with ``-max_m_64`` or ``-no_acq`` added for another build).
 
 The seeds below were run on the default build with the model and tests of
 this revision, three at a time on a shared 8-core machine with a load

@@ -170,41 +170,56 @@ $(foreach name,$(TOP_LIVE_SCENARIOS),$(eval $(call top_scenario,$(name))))
 # -----------------------------------------------------------------------------
 # Each seed draws a legal case with dv/model/cpd_model/randcase.py when the
 # target runs, expands it with the model and leaves the drawn case in
-# case.json of its folder. CI runs the four seeds below on the default build.
+# case.json of its folder. test-top-rand-N runs the first draw of seed N and
+# test-top-rand2-N the second draw, which adds further items to the same
+# case. CI runs the seeds below on the default build.
 # make top-random runs a longer list outside CI, for example
-# make top-random RAND_SEEDS="21 22 23" RAND_JOBS=2, and RAND_BUILD picks
-# another shipped build.
-TOP_RAND_SEEDS := 9 12 18 19
-RAND_SEEDS     ?= 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19 20
-RAND_JOBS      ?= 1
-RAND_BUILD     ?= default
-TOP_RAND_MODEL := PYTHONPATH=dv/model OMP_NUM_THREADS=1 $(PYTHON) -m cpd_model.randcase
+# make top-random RAND_SEEDS="21 22 23" RAND_JOBS=2. RAND_DRAW picks the draw
+# and RAND_BUILD another shipped build, whose folders then carry its name.
+TOP_RAND_SEEDS  := 9 12 18 19
+TOP_RAND2_SEEDS :=
+RAND_SEEDS      ?= 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19 20
+RAND_JOBS       ?= 1
+RAND_BUILD      ?= default
+RAND_DRAW       ?= 1
+TOP_RAND_MODEL  := PYTHONPATH=dv/model OMP_NUM_THREADS=1 $(PYTHON) -m cpd_model.randcase
+RAND_PREFIX     := $(if $(filter 1,$(RAND_DRAW)),rand,rand$(RAND_DRAW))
+RAND_SUFFIX     := $(if $(filter default,$(RAND_BUILD)),,-$(RAND_BUILD))
 
-TESTS += $(addprefix test-top-rand-,$(TOP_RAND_SEEDS))
+TESTS += $(addprefix test-top-rand-,$(TOP_RAND_SEEDS)) $(addprefix test-top-rand2-,$(TOP_RAND2_SEEDS))
 
-.PHONY: top-random $(addprefix test-top-rand-,$(sort $(TOP_RAND_SEEDS) $(RAND_SEEDS)))
+RAND_TARGETS := $(addprefix test-top-rand-,$(sort $(TOP_RAND_SEEDS) $(RAND_SEEDS))) \
+                $(addprefix test-top-rand2-,$(sort $(TOP_RAND2_SEEDS) $(RAND_SEEDS)))
 
+.PHONY: top-random $(RAND_TARGETS)
+
+# $(1) prefix, $(2) draw, $(3) seed
 define top_random
-test-top-rand-$(1):
-	@mkdir -p $(TOP_BUILD)/rand-$(1)
-	$(TOP_RAND_MODEL) --seed $(1) --build $(RAND_BUILD) --out $(TOP_BUILD)/rand-$(1)
-	$$(MAKE) --no-print-directory $(TOP_BUILD)/sim_$$$$(cat $(TOP_BUILD)/rand-$(1)/build.txt)/cpd_tb_top
-	$$(SIM_RUN) $(TOP_BUILD)/sim_$$$$(cat $(TOP_BUILD)/rand-$(1)/build.txt)/cpd_tb_top \
-	  $$$$(cat $(TOP_BUILD)/rand-$(1)/plusargs.txt) > $(TOP_BUILD)/rand-$(1)/sim.log 2>&1; \
+test-top-$(1)-$(3):
+	@mkdir -p $(TOP_BUILD)/$(1)-$(3)$(RAND_SUFFIX)
+	$(TOP_RAND_MODEL) --seed $(3) --draw $(2) --build $(RAND_BUILD) --out $(TOP_BUILD)/$(1)-$(3)$(RAND_SUFFIX)
+	$$(MAKE) --no-print-directory $(TOP_BUILD)/sim_$$$$(cat $(TOP_BUILD)/$(1)-$(3)$(RAND_SUFFIX)/build.txt)/cpd_tb_top
+	$$(SIM_RUN) $(TOP_BUILD)/sim_$$$$(cat $(TOP_BUILD)/$(1)-$(3)$(RAND_SUFFIX)/build.txt)/cpd_tb_top \
+	  $$$$(cat $(TOP_BUILD)/$(1)-$(3)$(RAND_SUFFIX)/plusargs.txt) > $(TOP_BUILD)/$(1)-$(3)$(RAND_SUFFIX)/sim.log 2>&1; \
 	  status=$$$$?; grep -E 'simrun|MEASURE|MISMATCH|ERROR|WATCHDOG|LATENCY|TEST|expected|actual' \
-	  $(TOP_BUILD)/rand-$(1)/sim.log | head -60; \
-	  test $$$$status -eq 0 && grep -q '^TEST PASSED' $(TOP_BUILD)/rand-$(1)/sim.log
+	  $(TOP_BUILD)/$(1)-$(3)$(RAND_SUFFIX)/sim.log | head -60; \
+	  test $$$$status -eq 0 && grep -q '^TEST PASSED' $(TOP_BUILD)/$(1)-$(3)$(RAND_SUFFIX)/sim.log
 endef
 
-$(foreach seed,$(sort $(TOP_RAND_SEEDS) $(RAND_SEEDS)),$(eval $(call top_random,$(seed))))
+$(foreach seed,$(sort $(TOP_RAND_SEEDS) $(RAND_SEEDS)),$(eval $(call top_random,rand,1,$(seed))))
+$(foreach seed,$(sort $(TOP_RAND2_SEEDS) $(RAND_SEEDS)),$(eval $(call top_random,rand2,2,$(seed))))
 
 # The simulator is built once before the seeds start, and every seed runs to
-# the end so that the summary lists each one.
+# the end so that the summary lists each one with its time in seconds.
+RAND_SUMMARY := $(TOP_BUILD)/$(RAND_PREFIX)$(RAND_SUFFIX)-summary.txt
+
 top-random:
 	@mkdir -p $(TOP_BUILD)
 	$(MAKE) --no-print-directory $(TOP_BUILD)/sim_$(RAND_BUILD)/cpd_tb_top
 	@printf '%s\n' $(RAND_SEEDS) | xargs -P $(RAND_JOBS) -I{} sh -c \
-	  '$(MAKE) --no-print-directory test-top-rand-{} > $(TOP_BUILD)/rand-{}.log 2>&1 \
-	   && echo "test-top-rand-{}: pass" || echo "test-top-rand-{}: FAIL"' \
-	  | tee $(TOP_BUILD)/rand-summary.txt
-	@! grep -q FAIL $(TOP_BUILD)/rand-summary.txt
+	  'start=$$(date +%s); \
+	   $(MAKE) --no-print-directory test-top-$(RAND_PREFIX)-{} > $(TOP_BUILD)/$(RAND_PREFIX)-{}$(RAND_SUFFIX).log 2>&1 \
+	   && result=pass || result=FAIL; \
+	   echo "test-top-$(RAND_PREFIX)-{} $(RAND_BUILD): $$result $$(( $$(date +%s) - start )) s"' \
+	  | tee $(RAND_SUMMARY)
+	@! grep -q FAIL $(RAND_SUMMARY)

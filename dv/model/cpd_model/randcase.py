@@ -31,6 +31,14 @@ DROP_MARGIN  = 1500
 SRST_MARGIN  = 800
 ATTEMPTS     = 8
 
+# Second draw. Its items are drawn from a stream of their own after the
+# first draw is complete, so that a seed's first-draw case never changes.
+DRAWS        = (1, 2)
+LONG_COUNT   = (9, 128)
+SHORT_GAP    = (1, 255)
+ARM_LEAD     = 100
+ARM_CLEAR    = 800
+
 
 def cw_cycles(m_code):
     return code.symbols_per_cw(m_code) * code.m_of(m_code) * 5 // 32
@@ -243,13 +251,62 @@ def draw_actions(rng, build, case, bursts, firsts, end):
 
 
 # -----------------------------------------------------------------------------
+# Second draw
+# -----------------------------------------------------------------------------
+def widen(rng, case, bursts, busy):
+    """Items of the second draw, applied to a finished first-draw case."""
+    ops = {a["op"] for a in case.get("actions", [])}
+
+    for index, spec in enumerate(bursts):
+        if rng.random() < 0.1:
+            spec["data"] = "zero"
+        if spec["kind"] == "truncated" and rng.random() < 0.4:
+            spec["codewords"] = rng.randint(*LONG_COUNT)
+        if index > 0 and spec.get("gap_slots") == 0 and rng.random() < 0.25:
+            spec["gap_slots"] = rng.randint(*SHORT_GAP)
+
+    if rng.random() < 0.3:
+        case["link"]["drift_ppm_s"] = round(rng.uniform(-1.0, 1.0), 2)
+
+    # loop shifts, lock threshold and loss of signal
+    if rng.random() < 0.3:
+        case["loop"] = {"kp": rng.randint(7, 11), "ki": rng.randint(9, 13),
+                        "lock_thr": rng.randint(0x40, 0x2000),
+                        "los_level": rng.randint(1, 3),
+                        "los_syms": rng.choice((0, rng.randint(8, 48)))}
+
+    # Late arm writes, in the payload of the burst before or in the gap. The
+    # soft reset moves arm writes of its own, so it takes none.
+    if "soft_reset" in ops:
+        return
+    firsts, _ = timeline(bursts)
+    starts = [first - FRAME_CYCLES for first in firsts]
+    for index in range(1, len(bursts)):
+        if rng.random() >= 0.25:
+            continue
+        most = starts[index] - starts[index - 1] - ARM_CLEAR
+        if most <= ARM_LEAD:
+            continue
+        lead = rng.randint(ARM_LEAD, most)
+        cycle = starts[index] - lead
+        if all(abs(cycle - other) > 150 for other in busy):
+            bursts[index]["arm_lead"] = lead
+            busy.append(cycle)
+
+
+# -----------------------------------------------------------------------------
 # Case
 # -----------------------------------------------------------------------------
-def draw(seed, build="default", attempt=0):
+def case_name(seed, draw_version):
+    return f"rand-{seed}" if draw_version == 1 else f"rand{draw_version}-{seed}"
+
+
+def draw(seed, build="default", attempt=0, draw_version=1):
     rng = random.Random(f"rand-{seed}/{build}/{attempt}")
     en_acq, max_m = top.BUILDS[build]
     top_code = 3 if max_m == 128 else 2
-    name = f"rand-{seed}" if attempt == 0 else f"rand-{seed}-{attempt}"
+    base = case_name(seed, draw_version)
+    name = base if attempt == 0 else f"{base}-{attempt}"
     case = {"seed": name, "build": build}
 
     nb = 0.0 if rng.random() < 0.1 else round(rng.uniform(0.01, 0.15), 3)
@@ -294,6 +351,10 @@ def draw(seed, build="default", attempt=0):
         if all(abs(cycle - other) > 100 for cycle in (start, stop) for other in busy):
             case.setdefault("holds", []).append({"from": start, "to": stop})
             case.pop("latency_bounds", None)
+            busy += [start, stop]
+
+    if draw_version >= 2:
+        widen(random.Random(f"rand-{seed}/{build}/{attempt}/draw2"), case, bursts, busy)
 
     for spec in bursts:
         del spec["kind"]
@@ -304,12 +365,12 @@ def draw(seed, build="default", attempt=0):
 # -----------------------------------------------------------------------------
 # Expansion
 # -----------------------------------------------------------------------------
-def expand(seed, build, out_dir):
+def expand(seed, build, out_dir, draw_version=1):
     """Draw the case of a seed and expand it with the model, drawing again
     while an outcome is too close to the flow model's timing."""
     for attempt in range(ATTEMPTS):
-        case = draw(seed, build, attempt)
-        case["name"] = f"rand-{seed}"
+        case = draw(seed, build, attempt, draw_version)
+        case["name"] = case_name(seed, draw_version)
         scenario = top.Scenario(json.loads(json.dumps(case)), out_dir)
         scenario.run()
         margin = min(scenario.drop_margin, scenario.srst_margin)
@@ -330,14 +391,16 @@ def main(argv=None):
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--build", default="default", choices=sorted(top.BUILDS))
     parser.add_argument("--out", required=True)
+    parser.add_argument("--draw", type=int, default=1, choices=DRAWS,
+                        help="1 is the draw of the CI seeds, 2 adds the wider items")
     parser.add_argument("--case-only", action="store_true",
                         help="print the drawn case without expanding it")
     args = parser.parse_args(argv)
     if args.case_only:
-        print(json.dumps(draw(args.seed, args.build), indent=2))
+        print(json.dumps(draw(args.seed, args.build, 0, args.draw), indent=2))
         return 0
     os.makedirs(args.out, exist_ok=True)
-    return expand(args.seed, args.build, args.out)
+    return expand(args.seed, args.build, args.out, args.draw)
 
 
 if __name__ == "__main__":
