@@ -290,7 +290,16 @@ outcome lies within 1,500 cycles of that timing, or whose held record may
 not have started 800 cycles before the reset, is drawn again with the next
 attempt number, up to 8 times. The seed fails when no attempt is usable.
 
-CI runs test-top-rand-9, -12, -18 and -19 on the default build.
+CI runs test-top-rand-9, -12, -18 and -19 and test-top-rand2-132 and -231
+on the default build. The two second-draw seeds reach states that the four
+first-draw seeds do not. In seed 132, LOS.SYMS is 0, so a burst that declares
+116 codewords and is cut in its first codeword is not ended by loss of
+signal. That codeword is completed from background and the next preamble,
+fails its CRC and must still match the model bit for bit, and the next
+start ends the burst with a truncated record for codeword 1. In seed 231,
+the arm of the second burst is written in the idle state after a header
+error, 441 cycles before its start, with loss of signal off and loop shifts
+of 7 and 9.
 ``make top-random`` runs the seeds in RAND_SEEDS (1 to 20 by default) on the
 build RAND_BUILD with the draw RAND_DRAW, RAND_JOBS at a time, and writes
 one line per seed with its result and wall time to
