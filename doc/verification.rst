@@ -345,6 +345,59 @@ Seeds 23, 28, 29 and 35 passed as well, on an earlier revision of the
 flow model that differed only in how a drop inside a burst is ordered. No
 seed failed on the design. Seed 32 is the only one that drops codewords.
 
+The seeds below were run on the revision that added the second draw, two
+at a time, on the default build and the MAX_M = 64 build. The machine was
+shared with other builds and simulations at a load average of 25 to 31, so
+wall times were 3 to 9 times the CPU time, and the seeds were taken from
+100 to 200 and from the second-draw seeds up to 400 with the shortest cases
+first. The table gives the CPU time of the simulator from its own report,
+without the model. Other items lists the second-draw items, soft resets and
+counter clears. Seeds 101 of both draws and 107 of the second draw were
+stopped before their end and are not listed.
+
+==== ==== ======== ============================================== ============================== ======== ===== ======
+Seed Draw Build    Bursts (M, rate, codewords)                    Other items                    Cycles   CPU s Result
+==== ==== ======== ============================================== ============================== ======== ===== ======
+100  1    default  32 1/2 x3 forced, 32 1/2 x1, 16 1/3 x1, 16                                    109,960  117   pass
+                   header error, 16 2/3 x1
+112  1    default  128 header error, 16 1/3 x3                                                   43,535   59    pass
+124  1    default  16 1/3 x3, 16 1/2 x2                                                          60,735   79    pass
+159  1    default  16 1/2 x2 cut 1.1 forced, 16 2/3 x2                                           43,524   47    pass
+164  1    default  32 2/3 x1, 16 1/2 x1                           soft reset                     40,960   56    pass
+180  1    default  32 1/3 x1, 32 1/3 x1                           clear                          41,019   54    pass
+199  1    default  16 1/3 x1, 16 1/2 x2                                                          39,058   36    pass
+100  2    default  32 1/2 x3 forced, 32 1/2 x1, 16 1/3 x1, 16     zero data                      109,960  117   pass
+                   header error, 16 2/3 x1
+104  2    default  16 2/3 x2, 16 2/3 x1, 16 1/2 x2 forced         drift, late arm, short gap,    114,926  138   pass
+                                                                  clear
+132  2    default  32 2/3 x1, 16 2/3 x116 cut 0.87, 16 1/3 x1     loop, drift, short gap         50,195   53    pass
+153  2    default  16 1/3 x35 cut 0.4 forced, 16 1/3 x1, 16 2/3   loop, drift                    63,277   72    pass
+                   x3
+169  2    default  16 1/3 x5 cut 0.41, 16 1/3 x1 cut 0.25, 16 1/2 late arm, clear                55,362   57    pass
+                   x3
+182  2    default  16 2/3 x1 forced, 32 1/3 x2 cut 0.24, 16 2/3   late arm                       39,095   51    pass
+                   x1
+186  2    default  16 1/3 x2, 16 1/3 x3                           late arm, clear                66,962   92    pass
+231  2    default  16 header error, 16 1/3 x2                     loop, drift, late arm          32,552   28    pass
+287  2    default  16 1/3 x113 cut 0.67, 16 1/3 x4 cut 2.25, 32   zero data, short gap, clear    62,005   80    pass
+                   1/3 x1
+372  2    default  16 1/3 x4, 16 1/3 x1                           loop, zero data, soft reset    64,538   89    pass
+388  2    default  32 2/3 x105 cut 0.5, 32 1/3 x2                 drift, late arm                53,079   54    pass
+398  2    default  32 header error, 16 header error, 32 1/3 x1,   loop, zero data                40,659   44    pass
+                   16 2/3 x1
+116  1    max_m_64 16 header error, 16 1/2 x2                                                    28,297   34    pass
+150  1    max_m_64 64 1/2 x1, 16 header error, 32 1/3 x1                                         57,994   41    pass
+185  1    max_m_64 32 1/3 x1, 16 header error, 32 1/3 x1          clear                          49,286   64    pass
+114  2    max_m_64 16 2/3 x47 cut 0.55 forced, 16 1/3 x1          zero data                      23,640   24    pass
+127  2    max_m_64 32 2/3 x1, 32 1/3 x1                           late arm                       44,343   54    pass
+142  2    max_m_64 16 1/3 x1 forced, 16 1/2 x46 cut 0.12, 64      loop, late arm                 69,545   58    pass
+                   header error, 16 2/3 x4
+158  2    max_m_64 16 1/2 x22 cut 1.55, 32 1/3 x2                 late arm                       67,256   62    pass
+==== ==== ======== ============================================== ============================== ======== ===== ======
+
+Every listed seed passed. No seed of these runs drops codewords, and the
+no_acq build was not run with random seeds.
+
 Continuous integration
 ----------------------
 
