@@ -520,7 +520,7 @@ module cpd_ctl_tb
           fail($sformatf("status %016h, expected %016h", b.data, cur.status));
         end
         if (b.last !== !cur.is_cw) fail("tlast wrong on status beat");
-        in_record  = cur.is_cw;
+        in_record  = cur.is_cw && !b.last;
         beat_index = 0;
         if (cur.is_cw) delivered_cw++;
         else delivered_events++;
@@ -584,6 +584,7 @@ module cpd_ctl_tb
       "live": test_live();
       "arm_race": test_arm_race();
       "stale_header": test_stale_header();
+      "start_drain": test_start_drain();
       default: fail({"unknown test ", test});
     endcase
     errors += u_axil.errors + u_dec.errors;

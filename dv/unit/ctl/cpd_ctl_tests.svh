@@ -1056,3 +1056,211 @@ task automatic test_stale_header();
   end
   $display("stale_header: %0d starts with a header decision in flight", runs);
 endtask
+
+// -----------------------------------------------------------------------------
+// Start on the last beats of the old frame
+// -----------------------------------------------------------------------------
+// The last beat of the old frame reaches the count buffers in the cycle after
+// the NCO load, so its acceptance, its drop or the burst end shows on the
+// stand-in outputs up to two cycles after that load. The frame pulse of a
+// forced start comes one cycle after the load and a preset comes with it, so
+// the outputs are driven from 0 to 1 or 0 to 2 cycles after the start.
+typedef enum {
+  OLD_MID,
+  OLD_LAST,
+  OLD_DROP,
+  OLD_DROP_FIRST
+} old_end_e;
+
+longint abort_cycles[$];
+
+always @(posedge clk) begin
+  if (rst_n && abort) abort_cycles.push_back(cycle);
+end
+
+task automatic expect_event(input logic [3:0] rec_type, input int cw);
+  expected.push_back('{is_cw: 0,
+                     status:
+                     status_word
+                     (
+                         rec_type,
+                         0,
+                         overflow_next,
+                         0,
+                         0,
+                         cur_mode.m_code,
+                         cur_mode.rate,
+                         7'(
+                         cw
+                         ),
+                         16'(
+                         cur_burst
+                         ),
+                         0,
+                         0
+                     ),
+                     burst: 16'(cur_burst), cw: 7'(cw), beats: 0, optional: 0});
+  overflow_next = 1'b0;
+endtask
+
+// Drives the count buffer outputs that the last old beat causes, and queues
+// the records that the chapter gives for them
+task automatic last_old_beat(input old_end_e kind, input mode_t mode);
+  int last_cw;
+  last_cw = int'(mode.count_minus1);
+  unique case (kind)
+    OLD_MID: begin
+      cw_index = 7'd2;
+      accept_cw(1);
+      expect_event(4'd2, 2);
+    end
+    OLD_LAST: begin
+      cw_index   = 7'(last_cw + 1);
+      burst_done = 1'b1;
+      accept_cw(last_cw);
+      burst_done = 1'b0;
+    end
+    OLD_DROP: begin
+      drop_cw(1);
+    end
+    OLD_DROP_FIRST: begin
+      drop_cw(0);
+    end
+  endcase
+endtask
+
+task automatic start_on_last_beat(input bit preset, input int delay, input old_end_e kind,
+                                  output int truncated, output int cw_dropped,
+                                  output int bursts_dropped);
+  mode_t  mode;
+  mode_t  next_mode;
+  longint start_cycle;
+  longint judge_cycle;
+  int     aborts;
+  int     errors_before;
+  string  step;
+  step = $sformatf("%0s, %0s, outputs %0d cycles after the start", preset ? "preset" : "forced start",
+                   kind.name(), delay);
+  errors_before = errors;
+  mode = '{m_code: M_16, rate: RATE_2_3, count_minus1: 7'd2};
+  next_mode = '{m_code: M_32, rate: RATE_1_2, count_minus1: 7'd0};
+  truncated = 0;
+  cw_dropped = 0;
+  bursts_dropped = 0;
+
+  // Old burst up to the codeword that the start lands on
+  u_axil.write(A_CTRL, ctrl_reset() | (preset ? 32'h1 : 32'h5));
+  if (preset) begin
+    pulse_preset(1'b0);
+    pulse_sync(1'b1);
+  end
+  pulse_frame_start();
+  header(1'b1, mode);
+  cw_index = 7'd0;
+  if (kind != OLD_DROP_FIRST) begin
+    tick(20);
+    cw_index = 7'd1;
+    accept_cw(0);
+  end
+  if (kind == OLD_LAST) begin
+    tick(20);
+    cw_index = 7'd2;
+    accept_cw(1);
+  end
+  tick(20);
+
+  // Start, and the outputs of the last old beat
+  start_cycle = cycle;
+  judge_cycle = start_cycle + (preset ? 2 : 1);
+  fork
+    if (preset) pulse_preset(1'b1);
+    else pulse_frame_start();
+    begin
+      tick(delay);
+      last_old_beat(kind, mode);
+    end
+  join
+  unique case (kind)
+    OLD_MID: truncated = 1;
+    OLD_DROP: cw_dropped = 2;
+    OLD_DROP_FIRST: begin
+      cw_dropped     = 3;
+      bursts_dropped = 1;
+    end
+    default: ;
+  endcase
+  tick(6);
+
+  // The abort must reach the count buffers after the last old beat, which
+  // they receive in the cycle before the judgement
+  aborts = 0;
+  foreach (abort_cycles[i]) begin
+    if (abort_cycles[i] < start_cycle) continue;
+    aborts++;
+    if (abort_cycles[i] < judge_cycle) begin
+      fail($sformatf("%s: abort seen %0d cycles after the start, with the last old beat",
+                     step, abort_cycles[i] - start_cycle));
+    end
+  end
+  if (kind == OLD_MID && aborts != 1) fail($sformatf("%s: %0d aborts", step, aborts));
+  abort_cycles.delete();
+  expect_state(preset ? ST_SYNC : ST_HEADER, step);
+
+  // The new burst is followed to its end
+  if (preset) begin
+    pulse_sync(1'b1);
+    pulse_frame_start();
+  end
+  header(1'b1, next_mode);
+  cw_index = 7'd0;
+  tick(20);
+  cw_index   = 7'd1;
+  burst_done = 1'b1;
+  accept_cw(0);
+  burst_done = 1'b0;
+  field      = FIELD_NONE;
+  expect_state(preset ? ST_SEARCH : ST_IDLE, {step, ", new burst ended"});
+  wait_drained(5000);
+
+  // A mismatch leaves the scoreboard out of step, so it starts afresh for the
+  // next case
+  tick(20);
+  expected.delete();
+  in_record = 1'b0;
+  $display("%0s: %0s", step, (errors == errors_before) ? "pass" : "FAIL");
+endtask
+
+task automatic test_start_drain();
+  int truncated;
+  int cw_dropped;
+  int bursts_dropped;
+  int exp_truncated_all;
+  int exp_cw_dropped_all;
+  int exp_bursts_dropped_all;
+  int runs;
+  exp_truncated_all = 0;
+  exp_cw_dropped_all = 0;
+  exp_bursts_dropped_all = 0;
+  runs = 0;
+  u_sink.ready_percent = 80;
+  for (int preset = 0; preset < ((EN_ACQ != 0) ? 2 : 1); preset++) begin
+    for (int delay = 0; delay <= preset + 1; delay++) begin
+      for (int kind = 0; kind < 4; kind++) begin
+        start_on_last_beat(1'(preset), delay, old_end_e'(kind), truncated, cw_dropped,
+                           bursts_dropped);
+        exp_truncated_all += truncated;
+        exp_cw_dropped_all += cw_dropped;
+        exp_bursts_dropped_all += bursts_dropped;
+        runs++;
+      end
+    end
+  end
+  expect_counter(C_TRUNCATED, exp_truncated_all);
+  expect_counter(C_CW_DROPPED, exp_cw_dropped_all);
+  expect_counter(C_BURSTS_DROPPED, exp_bursts_dropped_all);
+  expect_counter(C_CW_ACCEPTED, accepted);
+  expect_counter(C_CW_DECODED, delivered_cw);
+  if (delivered_cw != accepted) fail($sformatf("%0d of %0d codewords delivered", delivered_cw, accepted));
+  $display("start_drain: %0d starts on the last old beats, %0d codewords, %0d events", runs,
+           delivered_cw, delivered_events);
+endtask
