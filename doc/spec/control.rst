@@ -51,6 +51,24 @@ new burst start the new burst begins at once, from the armed timing or from
 the fold result that was just found, so the burst that ended the old one is
 received.
 
+The early end is decided in the cycle after the last beat of the old frame
+has reached cpd_cwbuf, on the outputs of cpd_cwbuf in that cycle. For loss
+of signal this is the cycle of o_los. A new burst start loads the NCO in the
+cycle in which the forced start fires or the acquisition preset arrives, and
+the decision falls two cycles later. cpd_ctl therefore makes it one cycle
+after the frame pulse of a forced start and two cycles after a preset.
+
+Up to and including the cycle of the decision, the acceptances, drops and
+burst end reported by cpd_cwbuf belong to the old burst. When the last
+codeword of the old burst completes (o_burst_done) in that time, the burst
+ends normally and no truncated record is queued. A drop reported in that
+time queues its dropped record, and the burst then ends without a further
+record. Otherwise the truncated record names the codeword given by
+o_cw_index in the cycle of the decision, which is the next codeword when one
+is accepted in that cycle. The abort that frees the partial codeword
+reaches cpd_cwbuf in the following cycle, after the last beat of the old
+frame and ahead of the first beat of the new one.
+
 Codeword acceptance and drops
 -----------------------------
 

@@ -182,6 +182,13 @@ A frame ends in one of the following ways.
 After the end, o_field is Field None and no beat is emitted until the next
 start.
 
+When a new start ends a frame, the last beat of that frame can still leave
+cpd_ingest in the cycle after the start loads the NCO. That is the cycle in
+which o_frame_start is asserted for a forced start, and the cycle after
+i_acq_preset for a preset. Every later beat belongs to the new frame. The
+first of them follows several cycles later, because the slots of the new
+frame pass through the whole of cpd_ingest.
+
 Counts and beats
 ----------------
 
