@@ -78,9 +78,9 @@ module cpd_ctl_burst
   assign new_start    = i_frame_start || acq_start;
   assign sync_lost    = in_sync && i_sync_miss && !new_start;
 
-  // A normal end in the same cycle as a new start or a loss of signal wins,
-  // so the finished burst is not reported as truncated.
-  assign ends_early   = (state_r == BST_PAYLOAD) && !i_burst_done && (new_start || i_los);
+  // A normal end in the same cycle as a loss of signal wins. A new start is
+  // judged later, once the old frame's beats have drained (below).
+  assign ends_early   = (state_r == BST_PAYLOAD) && !i_burst_done && i_los && !new_start;
   assign truncate     = ends_early && !dropped_r && !i_drop;
   assign abandon      = (in_header || (state_r == BST_PAD)) && (new_start || i_los);
   assign follow       = i_frame_start && i_enable;
@@ -124,6 +124,52 @@ module cpd_ctl_burst
     end
     if (i_frame_start) begin
       state_nxt = i_enable ? BST_HEADER : rest_state;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Old burst after a new start
+  // ---------------------------------------------------------------------------
+  // The last beat of the old frame reaches cpd_cwbuf in the cycle after the
+  // NCO load, and its acceptance, drop or burst end shows one cycle later.
+  // The frame pulse of a forced start lags the load by one cycle, while a
+  // preset comes with it, so the early end is judged that much later. The
+  // mode and burst number stay those of the old burst until then, because
+  // no header is decided within HDR_STALE_CYCLES of a start.
+  localparam int OLD_WAIT_W = 2;
+  localparam logic [OLD_WAIT_W-1:0] FRAME_PULSE_WAIT = OLD_WAIT_W'(1);
+  localparam logic [OLD_WAIT_W-1:0] PRESET_WAIT = OLD_WAIT_W'(2);
+
+  logic [OLD_WAIT_W-1:0] old_wait_r;
+  logic                  old_open_r;
+  logic                  old_clean_r;
+  logic                  old_start;
+  logic                  old_pending;
+  logic                  old_decide;
+  logic                  old_drop;
+  logic                  old_truncate;
+  logic                  old_abort;
+
+  assign old_start    = (state_r == BST_PAYLOAD) && new_start && !i_burst_done;
+  assign old_pending  = (old_wait_r != '0);
+  assign old_decide   = (old_wait_r == OLD_WAIT_W'(1));
+  assign old_drop     = old_pending && old_open_r && old_clean_r && i_drop;
+  assign old_truncate = old_decide && old_open_r && old_clean_r && !i_burst_done && !i_drop;
+  assign old_abort    = old_decide && old_open_r && !i_burst_done;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_srst) begin
+      old_wait_r  <= '0;
+      old_open_r  <= 1'b0;
+      old_clean_r <= 1'b0;
+    end else if (old_start) begin
+      old_wait_r  <= acq_start ? PRESET_WAIT : FRAME_PULSE_WAIT;
+      old_open_r  <= 1'b1;
+      old_clean_r <= !dropped_r && !i_drop;
+    end else if (old_pending) begin
+      old_wait_r <= old_wait_r - 1'b1;
+      if (i_burst_done) old_open_r <= 1'b0;
+      if (i_drop) old_clean_r <= 1'b0;
     end
   end
 
@@ -206,23 +252,24 @@ module cpd_ctl_burst
       // just began.
       burst_stop_r <= (new_start && !i_enable) || header_error || sync_lost
                       || (!new_start && i_los && (in_header || (after_header && !i_burst_done)));
-      abort_r <= ends_early || abandon;
+      abort_r <= ends_early || abandon || old_abort;
 
       cnt_burst_r <= follow;
       cnt_hdr_corrected_r <= header_new && i_hdr_ok && i_hdr_corrected && !i_los;
       cnt_hdr_failed_r <= header_error;
-      cnt_truncated_r <= truncate;
-      cnt_burst_dropped_r <= drop_record && (i_drop_cw_num == '0);
-      cnt_cw_dropped_r <= drop_record ? CNT_INC_W'(declared - {1'b0, i_drop_cw_num}) : '0;
+      cnt_truncated_r <= truncate || old_truncate;
+      cnt_burst_dropped_r <= (drop_record || old_drop) && (i_drop_cw_num == '0);
+      cnt_cw_dropped_r <= (drop_record || old_drop) ? CNT_INC_W'(declared - {1'b0, i_drop_cw_num})
+                                                    : '0;
 
-      event_valid_r <= header_error || truncate || drop_record;
+      event_valid_r <= header_error || truncate || old_truncate || drop_record || old_drop;
       event_r.burst_num <= header_error ? i_hdr_burst_num : burst_num_r;
       if (header_error) begin
         event_r.rec_type <= REC_HDR_ERROR;
         event_r.m_code   <= i_hdr_mode.m_code;
         event_r.rate     <= i_hdr_mode.rate;
         event_r.cw_num   <= '0;
-      end else if (drop_record) begin
+      end else if (drop_record || old_drop) begin
         event_r.rec_type <= REC_DROPPED;
         event_r.m_code   <= mode_r.m_code;
         event_r.rate     <= mode_r.rate;
@@ -255,11 +302,14 @@ module cpd_ctl_burst
 `ifndef SYNTHESIS
   a_one_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {header_error, truncate, drop_record}
+      {header_error, truncate, old_truncate, drop_record, old_drop}
   ));
   a_drop_in_burst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
-    drop_record |-> (i_drop_cw_num <= mode_r.count_minus1));
+    (drop_record || old_drop) |-> (i_drop_cw_num <= mode_r.count_minus1));
+  a_old_burst_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+    old_pending |-> !header_new && !after_header);
   a_state_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r inside {BST_IDLE, BST_SEARCH, BST_SYNC, BST_HEADER, BST_PAD, BST_PAYLOAD});

@@ -632,6 +632,12 @@ module cpd_ctl_tb
                   && u_dut.u_burst.state_r == cpd_ctl_pkg::BST_PAD);
   cp_trunc_payload :
   cover property (@(posedge clk) u_dut.u_burst.ends_early);
+  cp_trunc_start :
+  cover property (@(posedge clk) u_dut.u_burst.old_truncate);
+  cp_drop_after_start :
+  cover property (@(posedge clk) u_dut.u_burst.old_drop);
+  cp_end_after_start :
+  cover property (@(posedge clk) u_dut.u_burst.old_pending && burst_done);
 
   // A stall is counted from the first cycle with tvalid and no ready up to
   // the transfer that ends it
