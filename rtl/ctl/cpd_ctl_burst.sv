@@ -59,6 +59,7 @@ module cpd_ctl_burst
   logic                           follow;
   logic                           truncate;
   logic                           abandon;
+  logic                           los_end;
   logic                           ends_early;
   logic                           header_error;
   logic                           header_new;
@@ -78,10 +79,9 @@ module cpd_ctl_burst
   assign new_start    = i_frame_start || acq_start;
   assign sync_lost    = in_sync && i_sync_miss && !new_start;
 
-  // A normal end in the same cycle as a loss of signal wins. A new start is
-  // judged later, once the old frame's beats have drained (below).
-  assign ends_early   = (state_r == BST_PAYLOAD) && !i_burst_done && i_los && !new_start;
-  assign truncate     = ends_early && !dropped_r && !i_drop;
+  // A normal end in the same cycle as a loss of signal wins
+  assign los_end      = (state_r == BST_PAYLOAD) && !i_burst_done && i_los && !new_start;
+  assign truncate     = los_end && !dropped_r && !i_drop;
   assign abandon      = (in_header || (state_r == BST_PAD)) && (new_start || i_los);
   assign follow       = i_frame_start && i_enable;
   assign header_error = header_new && !i_hdr_ok && !i_los;
@@ -130,12 +130,13 @@ module cpd_ctl_burst
   // ---------------------------------------------------------------------------
   // Old burst after a new start
   // ---------------------------------------------------------------------------
-  // The last beat of the old frame reaches cpd_cwbuf in the cycle after the
-  // NCO load, and its acceptance, drop or burst end shows one cycle later.
-  // The frame pulse of a forced start lags the load by one cycle, while a
-  // preset comes with it, so the early end is judged that much later. The
-  // mode and burst number stay those of the old burst until then, because
-  // no header is decided within HDR_STALE_CYCLES of a start.
+  // A new start in the payload is judged once the old frame's beats have
+  // drained. The last of them reaches cpd_cwbuf in the cycle after the NCO
+  // load, and its acceptance, drop or burst end shows one cycle later. The
+  // frame pulse of a forced start lags the load by one cycle, while a preset
+  // comes with it. The mode and burst number stay those of the old burst
+  // until then, because no header is decided within HDR_STALE_CYCLES of a
+  // start.
   localparam int OLD_WAIT_W = 2;
   localparam logic [OLD_WAIT_W-1:0] FRAME_PULSE_WAIT = OLD_WAIT_W'(1);
   localparam logic [OLD_WAIT_W-1:0] PRESET_WAIT = OLD_WAIT_W'(2);
@@ -156,6 +157,7 @@ module cpd_ctl_burst
   assign old_drop     = old_pending && old_open_r && old_clean_r && i_drop;
   assign old_truncate = old_decide && old_open_r && old_clean_r && !i_burst_done && !i_drop;
   assign old_abort    = old_decide && old_open_r && !i_burst_done;
+  assign ends_early   = los_end || old_abort;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_srst) begin
@@ -252,7 +254,7 @@ module cpd_ctl_burst
       // just began.
       burst_stop_r <= (new_start && !i_enable) || header_error || sync_lost
                       || (!new_start && i_los && (in_header || (after_header && !i_burst_done)));
-      abort_r <= ends_early || abandon || old_abort;
+      abort_r <= ends_early || abandon;
 
       cnt_burst_r <= follow;
       cnt_hdr_corrected_r <= header_new && i_hdr_ok && i_hdr_corrected && !i_los;
