@@ -19,7 +19,8 @@ CTL_PARAMS_no_acq  := -GEN_ACQ=0
 CTL_TESTS := test-ctl-regs test-ctl-regs-m64 test-ctl-regs-noacq test-ctl-records \
              test-ctl-srst test-ctl-overflow test-ctl-reset test-ctl-header test-ctl-live \
              test-ctl-live-noacq test-ctl-srst-states test-ctl-long-stall test-ctl-abandon \
-             test-ctl-arm-race test-ctl-stale-header test-ctl-start-drain
+             test-ctl-arm-race test-ctl-stale-header test-ctl-start-drain \
+             test-ctl-arm-enable
 
 TESTS += $(CTL_TESTS)
 
@@ -82,6 +83,9 @@ test-ctl-stale-header: $(CTL_BUILD)/sim_default/cpd_ctl_tb
 
 test-ctl-start-drain: $(CTL_BUILD)/sim_default/cpd_ctl_tb
 	$(call ctl_run,default,start_drain,1)
+
+test-ctl-arm-enable: $(CTL_BUILD)/sim_default/cpd_ctl_tb
+	$(call ctl_run,default,arm_enable,1)
 
 test-ctl-header:
 	$(PYTHON) sw/check_regs.py --header sw/cpd_regs.h --datasheet doc/interface.rst

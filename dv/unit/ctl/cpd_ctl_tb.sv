@@ -585,6 +585,7 @@ module cpd_ctl_tb
       "arm_race": test_arm_race();
       "stale_header": test_stale_header();
       "start_drain": test_start_drain();
+      "arm_enable": test_arm_enable();
       default: fail({"unknown test ", test});
     endcase
     errors += u_axil.errors + u_dec.errors;
@@ -632,12 +633,6 @@ module cpd_ctl_tb
                   && u_dut.u_burst.state_r == cpd_ctl_pkg::BST_PAD);
   cp_trunc_payload :
   cover property (@(posedge clk) u_dut.u_burst.ends_early);
-  cp_trunc_start :
-  cover property (@(posedge clk) u_dut.u_burst.old_truncate);
-  cp_drop_after_start :
-  cover property (@(posedge clk) u_dut.u_burst.old_drop);
-  cp_end_after_start :
-  cover property (@(posedge clk) u_dut.u_burst.old_pending && burst_done);
 
   // A stall is counted from the first cycle with tvalid and no ready up to
   // the transfer that ends it

@@ -1264,3 +1264,37 @@ task automatic test_start_drain();
   $display("start_drain: %0d starts on the last old beats, %0d codewords, %0d events", runs,
            delivered_cw, delivered_events);
 endtask
+
+// -----------------------------------------------------------------------------
+// Pending start and ENABLE
+// -----------------------------------------------------------------------------
+// Clearing ENABLE keeps a pending start, and a start that fires while ENABLE
+// is clear is no longer pending, although the burst is not followed.
+task automatic test_arm_enable();
+  logic [31:0] forced;
+  int          stops;
+  forced = ctrl_reset() | 32'h4;
+  u_axil.write(A_CTRL, forced | 32'h1);
+  u_axil.write(A_FT_ARM, 32'h1);
+  u_axil.expect_read(A_STATUS, 32'h10, 32'h17);
+  u_axil.write(A_CTRL, forced);
+  u_axil.expect_read(A_STATUS, 32'h10, 32'h17);
+
+  stops = stop_pulses;
+  pulse_frame_start();
+  field = FIELD_NONE;
+  expect_state(ST_IDLE, "start fired while disabled");
+  u_axil.expect_read(A_STATUS, 32'h00, 32'h17);
+  if (stop_pulses != stops + 1) fail("framing not stopped for a start while disabled");
+  expect_counter(C_BURSTS, 0);
+
+  // Armed while disabled, fired after ENABLE is set again
+  u_axil.write(A_FT_ARM, 32'h1);
+  u_axil.expect_read(A_STATUS, 32'h10, 32'h17);
+  u_axil.write(A_CTRL, forced | 32'h1);
+  pulse_frame_start();
+  expect_state(ST_HEADER, "start fired after enabling");
+  u_axil.expect_read(A_STATUS, 32'h02, 32'h17);
+  expect_counter(C_BURSTS, 1);
+  $display("arm_enable: pending start across ENABLE changes");
+endtask
