@@ -332,3 +332,65 @@ initial state, the cover points and the acquisition watch set.
        descriptor source stops on an empty case list and the end of the
        run counts descriptors taken.
      - test-dec, test-dec-seeds (three further seeds)
+   * - 25
+     - An arm write within two cycles of the previous start firing had its
+       STATUS.ARM_PENDING cleared by that start's frame pulse, while
+       cpd_track still held the new start.
+     - Moderate
+     - A frame pulse in the two cycles after an arm pulse leaves the new
+       arm pending.
+     - test-ctl-arm-race (failed before the fix), test-ctl-arm-enable
+   * - 26
+     - After a forced start in HEADER, the abandoned header was still
+       decided one or two cycles after the frame pulse and was taken as the
+       new burst's header. An error ended the new burst, and a good header
+       left the new burst at the old mode and burst number.
+     - Serious
+     - Header decisions in the two cycles after a start are dropped.
+       Assertion a_old_burst_kept.
+     - test-ctl-stale-header (failed before the fix)
+   * - 27
+     - An abort did not restart the header symbol count in cpd_cwbuf. After
+       a forced start or loss of signal in a header, the count ran across
+       both headers, so a mixed header was decoded and the real one never.
+     - Serious
+     - An abort restarts the header search.
+     - test-cwbuf and test-cwbuf-64 case header_abort (failed before the
+       fix)
+   * - 28
+     - A stop decided by cpd_ctl for the old frame (header error or loss of
+       signal) in the cycle a forced start fired killed the new frame.
+     - Serious
+     - cpd_track ignores a stop in the cycle after a fire.
+     - test-track-stoplate (failed before the fix)
+   * - 29
+     - cpd_ctl judged an early end one cycle (forced start) or two cycles
+       (preset) before the old frame's last beats reached cpd_cwbuf. A start
+       on a codeword's last beat gave a truncated record naming the accepted
+       codeword, a spurious truncated record on the burst's last codeword,
+       or lost the dropped record of a failed claim.
+     - Moderate
+     - A start in the payload waits one or two cycles, during which a drop
+       still gives its record and a burst end cancels the truncation. The
+       Control chapter states the decision cycle.
+     - test-ctl-start-drain, 20 runs (12 failed before the fix)
+   * - 30
+     - cpd_dbuf kept its own registered copy of the 16 engine words (1,024
+       flops) that the outer engines already hold until the next hand-over.
+       Each input bit reached one of these flops with little logic, and the
+       layout failed in clock tree synthesis after about 10,000 hold
+       buffers.
+     - Minor
+     - The drain reads the engines' held words from the hand-over cycle.
+       Assertion a_words_held.
+     - test-dec, test-dec-seeds, formal-dbuf, test-top-acceptance1,
+       make pnr LAYOUT=cpd_dbuf
+   * - 31
+     - Every max* took the absolute difference through an extra negation
+       before the correction table, which sits in the one-cycle outer
+       metric loops.
+     - Minor
+     - The correction is looked up from the signed difference. A Yosys SAT
+       check showed the new module equal to the old one for every input at
+       W = 10 and 12.
+     - test-inner, test-inner-max64, test-outer, test-dec

@@ -464,8 +464,11 @@ HEADER.
 * After loss of signal or the end of a burst, the state returns to SEARCH,
   or with forced timing to IDLE. A start armed before that is kept and
   fires at its time.
-* A burst start in the cycle where the last declared codeword completes is
-  a new burst, and the old one ends normally.
+* Whether a burst that meets a new start had completed is decided from the
+  outputs of cpd_cwbuf one cycle after the frame pulse of a forced start and
+  two cycles after a preset, once the old frame's last beats have arrived.
+  A burst whose last declared codeword completes by then ends normally, and
+  the start is a new burst.
 
 Record queue
 ^^^^^^^^^^^^
