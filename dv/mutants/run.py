@@ -318,6 +318,13 @@ def main():
         number, status = apply(tree, row)
         start = time.monotonic()
         failed, cpu = None, 0.0
+
+        # A row with an equivalence proof runs its tests only if the proof fails
+        if status is None and row["id"] in proofs:
+            proof_log = os.path.join(build, f"m{row['id']}", "proof.log")
+            if run_proof(root, proofs[row["id"]][0], args.timeout, proof_log):
+                status = "equivalent"
+
         if status is None:
             targets = test_order(row, kills)
             outcome, failed, cpu = run_make(tree, targets, args.timeout, log_path, settings)
@@ -338,10 +345,6 @@ def main():
         futures = [pool.submit(run_row, row) for row in schedule(chosen, args.unit)]
         for future in as_completed(futures):
             row, status, number, seconds, cpu, failed = future.result()
-            if status == "survived" and row["id"] in proofs:
-                proof_log = os.path.join(build, f"m{row['id']}", "proof.log")
-                if run_proof(root, proofs[row["id"]][0], args.timeout, proof_log):
-                    status = "equivalent"
             if status == "survived" and row["id"] in waivers:
                 status = "waived"
             elif status == "survived" and f"mutant-{row['id']}" in known:
