@@ -6,7 +6,7 @@ foreach lib $::env(SYN_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(SYN_NETLIST)
-link_design $::env(SYN_DESIGN)
+link_design -no_black_boxes $::env(SYN_DESIGN)
 read_sdc $::env(SYN_SDC)
 
 # Reset nets reach every register with no buffer tree before placement, so
@@ -46,4 +46,17 @@ report_checks -path_delay max -group_path_count $::env(SYN_PATHS) -endpoint_path
 puts "SECTION paths"
 report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 \
   -fields {fanout} -digits 1
+
+# Paths that leave one unit of a joined netlist and enter another
+if {[info exists ::env(SYN_CROSSINGS)]} {
+  set units [get_cells -filter {is_hierarchical == 1} *]
+  set unit_outputs [get_pins -of_objects $units -filter {direction == output}]
+  set unit_inputs [get_pins -of_objects $units -filter {direction == input}]
+  puts "SECTION crossings"
+  report_checks -path_delay max -through $unit_outputs -through $unit_inputs \
+    -group_path_count $::env(SYN_CROSSINGS) -endpoint_path_count 1 -format summary -digits 1
+  puts "SECTION crossing paths"
+  report_checks -path_delay max -through $unit_outputs -through $unit_inputs \
+    -group_path_count 2 -endpoint_path_count 1 -fields {fanout} -digits 1
+}
 puts "SECTION end"

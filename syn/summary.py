@@ -16,6 +16,8 @@ FLOPS_RE = re.compile(r"^flops (\d+)$")
 WNS_RE = re.compile(r"^worst slack max (\S+)")
 TNS_RE = re.compile(r"^tns max (\S+)")
 HOLD_RE = re.compile(r"^worst slack min (\S+)")
+RUN_RE = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([0-9.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
+STAT_CELLS_RE = re.compile(r"^\s+(\d+)\s+\S+ cells$", re.M)
 
 
 class ParseError(Exception):
@@ -37,12 +39,40 @@ def number(pattern, text, what):
     raise ParseError(f"no {what}")
 
 
-# The last area line is the top module, also in a hierarchical netlist
-def parse_area(path):
-    areas = [float(match.group(1)) for match in AREA_RE.finditer(Path(path).read_text())]
-    if not areas:
-        raise ParseError(f"no area in {path}")
-    return areas[-1]
+# The last area line is the top module, also in a hierarchical netlist. A
+# netlist joined from several runs adds their areas, each times its count.
+def parse_area(paths):
+    total = 0.0
+    for spec in paths:
+        path, _, count = spec.partition(":")
+        areas = [float(match.group(1)) for match in AREA_RE.finditer(Path(path).read_text())]
+        if not areas:
+            raise ParseError(f"no area in {path}")
+        total += areas[-1] * int(count or 1)
+    return total
+
+
+# Cells of the top module of an untimed netlist, black boxes included
+def parse_stat_cells(path):
+    text = Path(path).read_text()
+    counts = [int(match.group(1)) for match in STAT_CELLS_RE.finditer(text)]
+    if not counts:
+        raise ParseError(f"no cell count in {path}")
+    return counts[-1]
+
+
+# Wall time and peak memory of the flow steps
+def parse_runs(paths):
+    seconds = 0.0
+    peak_kb = 0
+    for path in paths:
+        match = RUN_RE.search(Path(path).read_text())
+        if not match:
+            raise ParseError(f"no run time in {path}")
+        hours, minutes, secs, memory = match.groups()
+        seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+        peak_kb = max(peak_kb, int(memory))
+    return {"run_s": round(seconds), "peak_mb": round(peak_kb / 1024)}
 
 
 # Tiles are grouped by the wrapper that holds them, with array indices folded
@@ -61,6 +91,16 @@ def parse_macros(text):
     return sorted(groups.values(), key=lambda entry: entry["wrapper"])
 
 
+# Summary rows end in a slack
+def path_rows(text):
+    rows = []
+    for line in text.splitlines():
+        fields = line.split()
+        if len(fields) >= 3 and re.fullmatch(r"-?[0-9.]+", fields[-1]):
+            rows.append(line.rstrip())
+    return rows
+
+
 def parse_sta(path):
     text = Path(path).read_text()
     errors = [line for line in text.splitlines() if line.startswith(("Error", "Warning: no"))]
@@ -68,14 +108,14 @@ def parse_sta(path):
         raise ParseError(f"timing run failed: {errors[0]}")
     cells = section(text, "cells")
     summary = section(text, "wns")
-    endpoints = section(text, "endpoints")
-    rows = []
-    for line in endpoints.splitlines():
-        fields = line.split()
-        if len(fields) >= 3 and re.fullmatch(r"-?[0-9.]+", fields[-1]):
-            rows.append(line.rstrip())
+    rows = path_rows(section(text, "endpoints"))
     if not rows:
         raise ParseError("no endpoints in the timing report")
+    crossings = {}
+    if "SECTION crossings" in text:
+        crossings["crossings"] = path_rows(section(text, "crossings"))
+        if not crossings["crossings"]:
+            raise ParseError("no paths between units in the timing report")
     return {
         "cells": int(number(CELLS_RE, cells, "cell count")),
         "flops": int(number(FLOPS_RE, cells, "flop count")),
@@ -84,18 +124,29 @@ def parse_sta(path):
         "tns": number(TNS_RE, summary, "total negative slack"),
         "hold": number(HOLD_RE, section(text, "hold"), "worst hold slack"),
         "endpoints": rows,
+        **crossings,
     }
 
 
 def summarize(args):
     area = parse_area(args.stat)
+    runs = parse_runs(args.logs) if args.logs else {}
+    if not args.sta:
+        cells = parse_stat_cells(args.stat[0].partition(":")[0])
+        result = {"design": args.design, "target": args.target, "untimed": True,
+                  "area_um2": area, "cells": cells, **runs}
+        Path(args.out).write_text(json.dumps(result, indent=1) + "\n")
+        print(f"{args.design}: {cells} cells, {area:.0f} um2, untimed")
+        return 0
     timing = parse_sta(args.sta)
     cells = timing["cells"]
     flops = timing["flops"]
     macros = timing["macros"]
     result = {
         "design": args.design,
+        "target": args.target,
         "area_um2": area,
+        **runs,
         "macro_tiles": sum(entry["tiles"] for entry in macros),
         "macro_bits": sum(entry["bits"] for entry in macros),
         **timing,
@@ -108,28 +159,38 @@ def summarize(args):
         print(f"  {entry['wrapper']:60} {entry['tiles']:4} x {entry['macro']:20} {entry['bits']:9}")
     for row in timing["endpoints"][:10]:
         print(f"  {row}")
+    if "crossings" in timing:
+        print(f"{args.design}: worst paths between units")
+        for row in timing["crossings"][:10]:
+            print(f"  {row}")
     verdict = "met" if timing["wns"] >= 0 else "MISSED"
     print(f"{args.design}: worst setup slack {timing['wns']:.1f} ps, "
           f"TNS {timing['tns']:.1f} ps, hold {timing['hold']:.1f} ps, timing {verdict}")
     return 0 if timing["wns"] >= 0 else 1
 
 
-# One row a design; a design with no summary fails the table
+# One row a run; a run with no summary fails the table
 def table(paths):
     status = 0
-    print(f"{'Design':12} {'Cells':>8} {'Area um2':>9} {'Flops':>7} {'Tiles':>6} "
-          f"{'Macro bits':>11} {'WNS ps':>8} {'TNS ps':>10}  Target")
+    print(f"{'Run':20} {'Cells':>9} {'Area um2':>9} {'Flops':>7} {'Tiles':>6} "
+          f"{'Macro bits':>11} {'WNS ps':>8} {'TNS ps':>10} {'Time s':>7} {'Peak MB':>8}  Target")
     for path in paths:
-        design = Path(path).parent.name
+        run = Path(path).parent.name
         try:
             result = json.loads(Path(path).read_text())
         except (OSError, ValueError):
-            print(f"{design:12} not run")
+            print(f"{run:20} not run")
             status = 1
             continue
-        print(f"{design:12} {result['cells']:8} {result['area_um2']:9.0f} {result['flops']:7} "
+        target = result.get("target") or f"make synth DESIGN={run}"
+        usage = f"{result.get('run_s', '-'):>7} {result.get('peak_mb', '-'):>8}"
+        if result.get("untimed"):
+            print(f"{run:20} {result['cells']:9} {result['area_um2']:9.0f} {'-':>7} {'-':>6} "
+                  f"{'-':>11} {'untimed':>8} {'-':>10} {usage}  {target}")
+            continue
+        print(f"{run:20} {result['cells']:9} {result['area_um2']:9.0f} {result['flops']:7} "
               f"{result['macro_tiles']:6} {result['macro_bits']:11} {result['wns']:8.1f} "
-              f"{result['tns']:10.1f}  make synth DESIGN={design}")
+              f"{result['tns']:10.1f} {usage}  {target}")
         if result["wns"] < 0:
             status = 1
     return status
@@ -138,8 +199,10 @@ def table(paths):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--design")
-    parser.add_argument("--stat")
+    parser.add_argument("--stat", nargs="+", help="Yosys statistics, FILE or FILE:COUNT")
     parser.add_argument("--sta")
+    parser.add_argument("--logs", nargs="*", help="flow logs with run time and memory")
+    parser.add_argument("--target", default="")
     parser.add_argument("--out")
     parser.add_argument("--table", nargs="+")
     args = parser.parse_args()
