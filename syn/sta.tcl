@@ -47,16 +47,18 @@ puts "SECTION paths"
 report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 \
   -fields {fanout} -digits 1
 
-# Paths that leave one unit of a joined netlist and enter another
+# Paths that leave a unit of a joined netlist. Every path that the unit runs
+# could not time passes a unit output. The unit inputs are not added as a
+# second -through point, because that query had not finished after several
+# minutes on the joined cpd_inner.
 if {[info exists ::env(SYN_CROSSINGS)]} {
   set units [get_cells -filter {is_hierarchical == 1} *]
   set unit_outputs [get_pins -of_objects $units -filter {direction == output}]
-  set unit_inputs [get_pins -of_objects $units -filter {direction == input}]
   puts "SECTION crossings"
-  report_checks -path_delay max -through $unit_outputs -through $unit_inputs \
+  report_checks -path_delay max -through $unit_outputs \
     -group_path_count $::env(SYN_CROSSINGS) -endpoint_path_count 1 -format summary -digits 1
   puts "SECTION crossing paths"
-  report_checks -path_delay max -through $unit_outputs -through $unit_inputs \
+  report_checks -path_delay max -through $unit_outputs \
     -group_path_count 2 -endpoint_path_count 1 -fields {fanout} -digits 1
 }
 puts "SECTION end"

@@ -10,11 +10,12 @@ import sys
 from pathlib import Path
 
 MODULE_RE = re.compile(r"^module (\\\S+|[A-Za-z_][\w$]*)\s*\(")
-INSTANCE_RE = re.compile(r"^  (\\\S+|[A-Za-z_][\w$]*) (#\(|\\\S+ +\(|[A-Za-z_][\w$\[\].]* +\()$")
+INSTANCE_RE = re.compile(r"^  (\\\S+|[A-Za-z_][\w$]*) +(#\(|\\\S+ +\(|[A-Za-z_][\w$\[\].]* +\()$")
 PARAMS_END_RE = re.compile(r"^  \) (\\\S+ +|[A-Za-z_][\w$\[\].]* +)\($")
 PARAM_RE = re.compile(r"^    \.(\w+)\((.*)\),?$")
 LIB_CELL_RE = re.compile(r"^\s*cell\s*\(\s*\"?([\w$]+)\"?\s*\)")
 PORT_RE = re.compile(r"^  (input|output|inout)\b")
+MAX_PROBLEMS = 20
 KEYWORDS = {"input", "output", "inout", "wire", "reg", "assign", "supply0", "supply1",
             "parameter", "localparam", "specify", "endspecify", "always", "initial"}
 
@@ -206,11 +207,13 @@ def stitch(args):
         missing.insert(0, f"{args.top} (the top)")
     if missing or unused:
         out.unlink()
-        for key in missing:
-            print(f"stitch: module {key} is not defined", file=sys.stderr)
-        for key in unused:
-            print(f"stitch: module {key} ({stitcher.defined[key]}) is never instantiated",
-                  file=sys.stderr)
+        problems = [f"module {key} is not defined" for key in missing]
+        problems += [f"module {key} ({stitcher.defined[key]}) is never instantiated"
+                     for key in unused]
+        for problem in problems[:MAX_PROBLEMS]:
+            print(f"stitch: {problem}", file=sys.stderr)
+        if len(problems) > MAX_PROBLEMS:
+            print(f"stitch: and {len(problems) - MAX_PROBLEMS} more", file=sys.stderr)
         return 1
 
     if args.interfaces:
