@@ -183,7 +183,7 @@ synth-top:
 
 	SYN_LIBS="$$(cat $(SYN_TOP_LIBS))" SYN_NETLIST=$(SYN_TOP_NET) SYN_DESIGN=cpd_top \
 	  SYN_SDC=syn/cpd.sdc SYN_PATHS=$(SYN_PATHS) SYN_RESET_REGS='$(SYN_RESET_REGS_cpd_top)' \
-	  SYN_CROSSINGS=$(SYN_PATHS) $(SYN_TIME) -o $(SYN_TOP_WORK)/sta_run.txt sta -no_splash -exit syn/sta.tcl \
+	  SYN_CROSSINGS=1 $(SYN_TIME) -o $(SYN_TOP_WORK)/sta_run.txt sta -no_splash -exit syn/sta.tcl \
 	  > $(SYN_TOP_WORK)/sta_wc.txt 2>&1
 	-$(PYTHON) syn/summary.py --design cpd_top --sta $(SYN_TOP_WORK)/sta_wc.txt \
 	  --stat $(foreach part,cpd_top_glue cpd_inner_shell $(SYN_FLAT) $(SYN_NESTED),$(call syn_part_stat,$(part))) \

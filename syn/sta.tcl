@@ -47,18 +47,21 @@ puts "SECTION paths"
 report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 \
   -fields {fanout} -digits 1
 
-# Paths that leave a unit of a joined netlist. Every path that the unit runs
-# could not time passes a unit output. The unit inputs are not added as a
-# second -through point, because that query had not finished after several
-# minutes on the joined cpd_inner.
+# Paths that leave each unit of a joined netlist, the worst one per unit.
+# Every path that the unit runs could not time passes a unit output. The
+# unit inputs are not added as a second -through point, because that query
+# had not finished after several minutes on the joined cpd_inner.
 if {[info exists ::env(SYN_CROSSINGS)]} {
   set units [get_cells -filter {is_hierarchical == 1} *]
-  set unit_outputs [get_pins -of_objects $units -filter {direction == output}]
   puts "SECTION crossings"
-  report_checks -path_delay max -through $unit_outputs \
-    -group_path_count $::env(SYN_CROSSINGS) -endpoint_path_count 1 -format summary -digits 1
+  foreach unit $units {
+    set unit_outputs [get_pins -of_objects $unit -filter {direction == output}]
+    report_checks -path_delay max -through $unit_outputs -group_path_count 1 \
+      -format summary -digits 1
+  }
   puts "SECTION crossing paths"
-  report_checks -path_delay max -through $unit_outputs \
-    -group_path_count 2 -endpoint_path_count 1 -fields {fanout} -digits 1
+  report_checks -path_delay max \
+    -through [get_pins -of_objects $units -filter {direction == output}] \
+    -group_path_count 1 -fields {fanout} -digits 1
 }
 puts "SECTION end"

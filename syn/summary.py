@@ -160,8 +160,8 @@ def summarize(args):
     for row in timing["endpoints"][:10]:
         print(f"  {row}")
     if "crossings" in timing:
-        print(f"{args.design}: worst paths between units")
-        for row in timing["crossings"][:10]:
+        print(f"{args.design}: worst path leaving each unit")
+        for row in sorted(timing["crossings"], key=lambda row: float(row.split()[-1])):
             print(f"  {row}")
     verdict = "met" if timing["wns"] >= 0 else "MISSED"
     print(f"{args.design}: worst setup slack {timing['wns']:.1f} ps, "

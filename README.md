@@ -171,36 +171,74 @@ state of the table is given in Testing.
 
 ### Synthesis
 
-Synthesis at the slow corner before placement, 3.0 ns clock, with the stock
-ASAP7 flow, gave the figures below (`make synth DESIGN=<unit>`). Every timed
-unit meets 3.0 ns. The whole cpd_top has not finished synthesis on this
-machine after three attempts. The first was stopped at 8.1 GB in Yosys's
-first optimization pass. The second, with each module kept as its own
-hierarchy, was ended by the out-of-memory killer at 8.3 GB after 104
-minutes in technology mapping of cpd_acq, while other jobs held most of the
-machine's 24 GiB. The third had reached technology mapping of the inner
-engines after two hours, at 8.1 GB, when this release was made. Paths
-between units are therefore not timed. Synthesis of cpd_inner alone at
-full size was ended by the out-of-memory killer in an earlier release, so
-the inner figures are those of one engine with its control
-(`cpd_pnr_inner`).
+cpd_top is synthesized bottom-up with the stock ASAP7 flow at the slow
+corner before placement, 3.0 ns clock (`make synth-top`). One run of the
+whole design does not fit this machine, because the front end gives each of
+the 16 inner engines its own copy and the run needs more than 8 GB and three
+hours. Each unit is therefore synthesized on its own at its default
+parameters, which are those of cpd_top (MAX_M = 128, EN_ACQ = 1). cpd_inner
+is synthesized with its engines as black boxes, and the engine once for each
+distinct behaviour that ENGINE selects (ENGINE = 0, 1, 2 and 15 stand for
+all 16). The small units are flattened, and cpd_cwbuf, cpd_acq, cpd_outer
+and cpd_llrmem keep their module hierarchy. The top level is synthesized
+with every unit as a black box.
 
-| Unit | Cells | Flops | Macros | Worst setup slack (ps) |
-|---|---|---|---|---|
-| cpd_ingest | 10,330 | 916 | | +1,752 |
-| cpd_track | 6,928 | 745 | | +1,384 |
-| cpd_acq | 128,003 | 11,096 | | +1,044 |
-| cpd_chest | 9,563 | 613 | | +1,817 |
-| cpd_cwbuf | 71,597 | 3,365 | 384 fakeram7_128x64 | +860 |
-| one inner engine (`cpd_pnr_inner`) | 85,784 | 10,824 | | +1,584 |
-| cpd_outer | 524,117 | 75,396 | | +1,330 |
-| cpd_dbuf | 11,391 | 1,562 | 6 fakeregfile_64x64 | +1,442 |
-| cpd_seq | 1,745 | 377 | | +1,583 |
-| cpd_llrmem | 585,182 | 101,952 | | +1,761 |
-| cpd_ctl | 14,026 | 2,066 | | +1,568 |
+`syn/stitch.py` joins the netlists into one hierarchical netlist. It drops
+the parameter lists of the black-box instances, points each engine instance
+at its variant, and fails on a module that is defined twice, missing or
+never used. Yosys then checks every connection between the netlists
+(`hierarchy -check`, where a resized port also fails), and OpenSTA times the
+joined netlist with `syn/cpd.sdc`, so paths between units are timed. Logic is
+not optimized across unit boundaries. The joined netlist is left at
+`build/syn/cpd_top/results/asap7/cpd_top/base/1_2_yosys.v`, where the netlist
+checks read it. `SYN_JOBS` (default 2) sets how many unit runs go side by
+side.
 
-The ingest and track figures are from before this release's slot-order and
-loop changes, and the cpd_ctl figure from before its output-stage change.
+The runs gave the figures below. Time and peak memory are those of Yosys,
+except for the joined cpd_top, where they are those of OpenSTA. The times
+were measured with two runs side by side on a machine shared with other
+jobs. Every timed run meets 3.0 ns. OpenSTA needs about 8.5 GB for the
+joined netlist. One timing run of this release was ended by the
+out-of-memory killer while layouts held most of the machine, and the figures
+are from the run after it.
+
+| Run | Cells | Flops | Macros | Time (s) | Peak memory (MB) | Worst setup slack (ps) |
+|---|---|---|---|---|---|---|
+| cpd_ingest | 10,567 | 930 | | 155 | 185 | +1,614 |
+| cpd_track | 8,325 | 985 | | 80 | 176 | +1,654 |
+| cpd_acq | 132,081 | 11,136 | | 1,967 | 1,034 | +1,102 |
+| cpd_chest | 9,563 | 613 | | 88 | 178 | +1,817 |
+| cpd_cwbuf | 74,865 | 3,365 | 384 fakeram7_128x64 | 235 | 262 | +860 |
+| cpd_inner, engines as black boxes | 32,289 | | 46 fakeregfile_32x46 | 236 | 222 | not timed alone |
+| cpd_inner_engine, ENGINE = 0 | 63,061 | 6,630 | | 568 | 573 | +1,508 |
+| cpd_inner_engine, ENGINE = 1 (odd engines) | 61,862 | 6,630 | | 452 | 567 | +1,445 |
+| cpd_inner_engine, ENGINE = 2 (even engines) | 62,843 | 6,630 | | 402 | 569 | +1,479 |
+| cpd_inner_engine, ENGINE = 15 | 62,476 | 6,630 | | 444 | 569 | +1,505 |
+| cpd_outer | 525,104 | 75,396 | | 2,422 | 1,363 | +1,253 |
+| cpd_dbuf | 11,777 | 1,562 | 6 fakeregfile_64x64 | 72 | 178 | +1,410 |
+| cpd_seq | 1,745 | 377 | | 12 | 160 | +1,583 |
+| cpd_llrmem | 585,182 | 101,952 | | 1,723 | 939 | +1,761 |
+| cpd_ctl | 11,969 | 1,928 | | 68 | 181 | +1,705 |
+| cpd_top, units as black boxes | 1 | | | 10 | 167 | not timed alone |
+| cpd_top, joined | 2,401,940 | 304,633 | 436 | 619 | 8,456 | +860 |
+
+The worst path of the joined cpd_top is the same one as in cpd_cwbuf. The
+paths between units were timed for the first time in this release. The
+worst path leaving each unit is given in the table below.
+
+| From | To | Worst setup slack (ps) |
+|---|---|---|
+| cpd_inner, engine mode register | cpd_llrmem, lane storage | +1,448 |
+| cpd_track, NCO | cpd_acq, sync marker search | +1,591 |
+| cpd_seq, state | cpd_outer, interleaver state | +1,787 |
+| cpd_ctl, sync floor register | cpd_acq, sync threshold | +1,896 |
+| cpd_ingest, slot count | cpd_track, loop | +2,193 |
+| cpd_acq, state | cpd_ctl, counters | +2,223 |
+| cpd_dbuf, CRC done | cpd_cwbuf, half-buffer state | +2,231 |
+| cpd_cwbuf, descriptor pointer | cpd_cwbuf, read select (through the top level) | +2,293 |
+| cpd_outer, LLR read row | cpd_llrmem, lane read data | +2,359 |
+| cpd_llrmem, read data | cpd_outer, engine LLR register | +2,428 |
+| cpd_chest, estimate valid | cpd_cwbuf, descriptor | +2,629 |
 
 Storage against the plan's budget is given below.
 
