@@ -38,8 +38,9 @@ syn_expand = $(foreach word,$(filter-out -f,$(shell sed -e 's://.*$$::' $(1))),$
 SYN_FILES = $(abspath $(if $(filter cpd_top,$(DESIGN)),,$(SYN_CORE)) \
             $(foreach list,$(SYN_FLIST),$(call syn_expand,$(list))))
 
-# Modules above the flow's minimum size are kept, so that each of the 16
-# identical engines is mapped once
+# Modules above the flow's minimum size are kept as their own hierarchy. The
+# front end gives every instance its own copy, so identical instances are
+# still mapped one by one.
 SYN_HIER ?= 1
 
 # Units named here are left as black boxes, for a partial top level that fits
@@ -108,7 +109,7 @@ synth-units:
 	done; exit $$fail
 
 synth-table:
-	$(PYTHON) syn/summary.py --table $(addprefix $(SYN_BUILD)/,$(addsuffix /summary.json,cpd_top $(SYN_UNITS)))
+	$(PYTHON) syn/summary.py --table $(addprefix $(SYN_BUILD)/,$(addsuffix /summary.json,$(SYN_PARTS) cpd_top))
 
 # -----------------------------------------------------------------------------
 # Bottom-up cpd_top
