@@ -6,7 +6,7 @@ foreach lib $::env(SYN_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(SYN_NETLIST)
-link_design $::env(SYN_DESIGN)
+link_design -no_black_boxes $::env(SYN_DESIGN)
 read_sdc $::env(SYN_SDC)
 
 # Reset nets reach every register with no buffer tree before placement, so
@@ -46,4 +46,22 @@ report_checks -path_delay max -group_path_count $::env(SYN_PATHS) -endpoint_path
 puts "SECTION paths"
 report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 \
   -fields {fanout} -digits 1
+
+# Paths that leave each unit of a joined netlist, the worst one per unit.
+# Every path that the unit runs could not time passes a unit output. The
+# unit inputs are not added as a second -through point, because that query
+# had not finished after several minutes on the joined cpd_inner.
+if {[info exists ::env(SYN_CROSSINGS)]} {
+  set units [get_cells -filter {is_hierarchical == 1} *]
+  puts "SECTION crossings"
+  foreach unit $units {
+    set unit_outputs [get_pins -of_objects $unit -filter {direction == output}]
+    report_checks -path_delay max -through $unit_outputs -group_path_count 1 \
+      -format summary -digits 1
+  }
+  puts "SECTION crossing paths"
+  report_checks -path_delay max \
+    -through [get_pins -of_objects $units -filter {direction == output}] \
+    -group_path_count 1 -fields {fanout} -digits 1
+}
 puts "SECTION end"
