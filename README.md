@@ -37,6 +37,17 @@ The datasheet is in `doc/` (reStructuredText, `doc/index.rst`), with the
 ports and registers in `doc/interface.rst` and the review findings in
 `doc/design_review.rst`. The C register header is `sw/cpd_regs.h`.
 
+## Release 1.0
+
+This is release 1.0. It has every feature listed above, and the figures of
+the specification are given under Measured results with the make target
+that gave each. The misses are listed with their best figures under Known
+issues: the tracking error in 2 of 220 runs, hold at the fast corner of the
+count-buffer bank, three unfinished layouts, the gate-level checks of the
+whole design, which have not run, and the CI time on 2 cores. No known
+issue is a data corruption or a hang of the block in its specified
+operating range.
+
 ## Layout
 
 | Folder | Content |
@@ -74,7 +85,7 @@ Targets outside CI: `make fer` (accuracy, about 30 minutes),
 80-case watch set), `make track-acceptance` (11 cases at 20 seeds each),
 `make top-macros` (a top-level scenario on the RAM macro mapping),
 `make top-random` (constrained-random top-level scenarios from a list of
-seeds, four of which run in CI as `test-top-rand-*`),
+seeds, six of which run in CI as `test-top-rand-*` and `test-top-rand2-*`),
 `make synth`, `make pnr` and the netlist checks (`make netlist-xcheck`,
 `make netlist-test-top`). CI runs fixed subsets of the two acceptance runs
 instead: `test-acq-accept-subset` (seeds 1 to 8 of both sets), eight
@@ -87,25 +98,24 @@ yices and bitwuzla, ccache, Python 3 with NumPy and SciPy, Icarus Verilog for th
 and the OpenROAD flow scripts for synthesis and layout.
 
 The last full `.ci/run` on the final state ran on an 8-core machine shared
-with a full-design synthesis, three layouts and a second CI run. Lint, test
-(161 passed, 0 failed, 1,808 s with 7 jobs, 7,372 s of CPU time), coverage,
-elab and formal (35 s) passed. Its mutant step found only enough free
-memory for one row at a time and was stopped after the first row. The rows
-whose lines changed since the last complete mutant run (cwbuf, acq and the
-two schedule rows 20 and 29) were run on their own, and row 7 came out
-proved equivalent in that CI run. The previous complete mutant step took
-1,024 s on 8 cores.
+with a 2-core CI run, three layouts and a synthesis. Every step passed, and
+the run took 3,845 s: lint 166 s, test 3,000 s (172 passed, 0 failed, 7
+jobs, 12,507 s of CPU time), coverage 5 s, elab 86 s, formal 30 s and
+mutants 542 s (2,619 s of CPU time). The aim of about 30 minutes on 8 cores
+is therefore not shown, and the CPU times, taken at a load average of 10 to
+30, are higher than those of an idle machine.
 
-A run limited to 2 cores (taskset), on the state before the last model
-fixes and the random scenarios, on the same shared machine, took 3,996 s for
-its test step (6,900 s of CPU time); its mutant step was stopped. The whole
-run on 2 cores is therefore not measured. From the CPU time of its steps
-(about 7,400 s for the tests and about 150 to 290 s a mutant row for 31
-rows) it is estimated at 100 to 110 minutes, inside the 120-minute limit
-but not well inside it, and the aim of about 30 minutes on 8 cores is not
-shown on an unloaded machine. Simulator builds now compile the set-up code
-without optimization, mutant builds carry no coverage counters, and a
-compiler cache is shared by all builds of a run.
+A run limited to 2 cores (taskset) on the same shared machine, on a state
+two merges earlier, had finished 150 of its 172 tests after 152 minutes,
+past the 120-minute limit, so the 2-core time is a miss. It was not
+measured on an idle machine. The steps were made cheaper in this release:
+each mutant row runs first the target that killed it in the last run
+(`dv/mutants/kills.txt`, rewritten by `run.py --update-kills`), unit
+benches stop at the first failing case in mutant runs and build without
+optimization where that is cheaper, a row with an equivalence proof runs
+the proof first and its tests only if the proof fails, and NumPy runs on one
+thread a test. The mutant step fell from about 3,700 to about 2,600 s of
+CPU time. No test moved out of CI.
 
 ## Measured results
 
@@ -125,6 +135,12 @@ Accuracy figures are 10·log10(ns) at nb = 0.05 per slot.
 | False syncs in background-only bursts | at most 1 of 200 | 0 of 200 | `make acq-acceptance` |
 | New-preamble watch set (M = 16 to 128, ns = 1 to 12, nb = 0.05 and 0.2) | no false watch, every new burst found | 80 of 80 cases | `make acq-acceptance` |
 | RMS slot-phase error after lock, 1 ppm/s drift, 11 cases at 20 seeds each | at most 0.03 slot | 218 of 220 runs within, mean 0.008 to 0.016 a case; worst 0.041 (stress128, seed 6) and 0.039 (shortacq16, seed 4), every other case at most 0.029 | `make track-acceptance` |
+| Setup and hold slack of the joined cpd_top at 3.0 ns, slow corner, before placement | no negative slack | +860 ps setup, +32.6 ps hold, on the RTL before design review rows 25 to 31 | `make synth-top` |
+| Unit layouts at 3.0 ns, both corners | no negative slack, every net routed, no DRC | 9 layouts clean, the count-buffer bank −8.1 ps hold at the fast corner, 3 not finished | `make pnr`, `make pnr-report` |
+
+The acquisition and tracking figures were not rerun after this release's
+fixes to cpd_track and cpd_ctl. Their CI subsets (`test-acq-accept-subset`,
+`test-track-accept-subset`, `test-track-accept-m128`) pass.
 
 The FER run uses up to 600 codewords a point on a 0.1 dB grid and a
 maximum-likelihood fit of the waterfall (`dv/model/fer.py`). It was not
@@ -194,7 +210,10 @@ not optimized across unit boundaries. The joined netlist is left at
 checks read it. `SYN_JOBS` (default 2) sets how many unit runs go side by
 side.
 
-The runs gave the figures below. Time and peak memory are those of Yosys,
+The runs gave the figures below, on the RTL before the fixes of design
+review rows 25 to 31, which change cpd_ctl, cpd_track, cpd_cwbuf, cpd_dbuf,
+cpd_outer, cpd_inner_engine and the max* cell. A second run on the release
+RTL was stopped to leave memory for CI. Time and peak memory are those of Yosys,
 except for the joined cpd_top, where they are those of OpenSTA. The times
 were measured with two runs side by side on a machine shared with other
 jobs. Every timed run meets 3.0 ns. OpenSTA needs about 8.5 GB for the
@@ -246,7 +265,7 @@ Storage against the plan's budget is given below.
 |---|---|---|
 | Count buffers | 2,457,600 | 2,457,600 in 64 RAMs of 300 x 128 |
 | LLR memory | 100,800 | 100,800 in 96 lane RAMs of 175 x 6, flops |
-| Decision buffers | 22,400 | 22,400 in 2 RAMs of 175 x 64 (6 fakeregfile_64x64), plus 16 staging words of 64 bits in flops |
+| Decision buffers | 22,400 | 22,400 in 2 RAMs of 175 x 64 (6 fakeregfile_64x64) |
 | Window buffers and boundary metrics | about 140,000 | about 124,000 from the RTL (outer 59,712 in flops, inner 64,512 in shared RAMs), plus the inner boundary metrics |
 | Fold bins | about 7,200 | 9 x 80 bins in registers, not measured |
 
@@ -255,17 +274,19 @@ Storage against the plan's budget is given below.
 The design is past 40,000 cells, so `make pnr LAYOUT=<name>` lays it out
 unit by unit from `syn/config.mk` and `syn/cpd.sdc`: cpd_ingest, cpd_track,
 cpd_chest, cpd_seq, cpd_ctl and cpd_dbuf whole, and the replicated elements
-through wrappers in `syn/`: one inner engine with its window schedule and
-phase control (`cpd_pnr_inner`), one outer engine with its schedule
+through wrappers in `syn/`: one outer engine with its schedule
 (`cpd_pnr_outer`), one LLR memory bank of six lane RAMs with its select
 (`cpd_pnr_llr_bank`), one count-buffer bank with its macros and port select
 (`cpd_pnr_cw_bank`) and one rate hypothesis of the acquisition fold
-(`cpd_pnr_acq_fold`). The wrappers instantiate the same schedule modules as
-cpd_inner and cpd_outer. Paths between units and between an element and its
-neighbours are covered only by the unit synthesis timing above. Hold repair
-after clock tree synthesis runs from `syn/pnr_hold.tcl` with no cap on the
-buffers it adds, because the count-buffer bank, a few hundred cells beside
-six macros, needs more hold buffers than the flow's default share of 20%.
+(`cpd_pnr_acq_fold`). One inner engine is about 62,000 cells, so its blocks
+are laid out alone: the forward or backward branch metric block
+(`cpd_inner_branch`), the recursion block (`cpd_inner_recur`) and the
+extrinsic block (`cpd_inner_ext`). The wrappers instantiate the same
+schedule modules as cpd_inner and cpd_outer. Paths between units, and
+between an element and its neighbours, are covered only by the timing of
+the joined synthesis netlist above, before placement. Hold repair after
+clock tree synthesis runs from `syn/pnr_hold.tcl` with no cap on the
+buffers it adds, and the cpd_dbuf layout repairs to a hold margin of 20 ps.
 `make pnr-report` prints cells, area, utilization, setup and hold slack at
 both corners, unrouted nets and DRC count of each layout.
 
@@ -278,17 +299,32 @@ The finished layouts are listed below (`make pnr LAYOUT=<name>`, then
 | cpd_chest | 9,139 | 1,139 | 0.40 | +1,369.5 | +24.1 | +2,172.4 | +28.7 | 0 | 0 |
 | cpd_ctl | 13,014 | 1,756 | 0.43 | +1,322.9 | +24.1 | +1,638.1 | +23.5 | 0 | 0 |
 | cpd_track | 9,450 | 1,188 | 0.44 | +1,462.6 | +16.1 | +1,751.4 | +20.5 | 0 | 0 |
+| cpd_ingest | 12,037 | 1,493 | 0.44 | +1,294.9 | +47.1 | +2,134.1 | +28.4 | 0 | 0 |
+| cpd_pnr_acq_fold | 12,160 | 1,597 | 0.41 | +1,458.7 | +31.4 | +1,651.9 | +25.1 | 0 | 0 |
+| cpd_inner_recur | 1,054 | 137 | 0.43 | +540.8 | +8.2 | +1,238.1 | +28.4 | 0 | 0 |
+| cpd_inner_branch | 8,917 | 1,181 | 0.42 | +1,518.6 | +22.8 | +2,018.6 | +23.0 | 0 | 0 |
+| cpd_dbuf (6 macros) | 9,875 | 2,535 | 0.42 | +689.7 | +65.8 | +1,575.5 | +15.9 | 0 | 0 |
 | cpd_pnr_cw_bank (6 macros) | 2,324 | 2,443 | 0.42 | +2,055.5 | +36.7 | +2,220.8 | **−8.1** | 0 | 0 |
 
-cpd_seq, cpd_chest and cpd_ctl were laid out before the hold repair change
-and the schedule extraction and were not run again. The count-buffer bank
-misses hold at the fast corner by 8.1 ps after two attempts (the first
-stopped at −172 ps in clock tree synthesis on the buffer cap); the repair
-runs at the slow corner only. This is listed as a miss. cpd_dbuf failed in
-clock tree synthesis: hold repair added about 10,000 buffers on its input
-ports and detailed placement then failed. cpd_ingest and
-cpd_pnr_acq_fold were still in detailed routing when this release was made,
-and cpd_pnr_outer, cpd_pnr_llr_bank and the inner engine were not run.
+cpd_seq, cpd_chest, cpd_ctl and cpd_track were laid out from earlier RTL
+and were not run again: cpd_ctl and cpd_track have since had the fixes of
+design review rows 25, 26, 28 and 29, which add a few registers and gates.
+The count-buffer bank misses hold at the fast corner by 8.1 ps after two
+attempts (the first stopped at −172 ps in clock tree synthesis on the
+buffer cap); the repair runs at the slow corner only. This is listed as a
+miss. cpd_dbuf, which failed in clock tree synthesis in the last
+release after about 10,000 hold buffers on its input ports, is clean since
+it reads the engines' held decision words instead of keeping its own copy
+(design review row 30).
+
+Three layouts did not finish in this release. cpd_pnr_llr_bank (34,739
+cells) and cpd_pnr_outer (29,801 cells) were stopped in their first pass of
+detailed routing, after 80 minutes at 8.3 GB and after 30 minutes at
+5.9 GB, to leave memory for other runs. After global routing their worst
+setup slack at the slow corner was +1,157.3 ps and +1,162.7 ps; their hold
+slack and routed figures are not known. cpd_inner_ext (27,537
+cells, +1,119.0 ps after global routing) was in its first pass of detailed
+routing when this release was made.
 
 ### Netlist checks
 
@@ -319,47 +355,17 @@ netlist's module list, so that no single step holds the whole netlist.
 `NETLIST_CASE=m16-forced` runs the three-codeword scenario instead.
 
 The costs were measured on the synthesized cpd_inner_engine (64,226 cells)
-and one of its branch blocks (9,614 cells), on the shared 8-core machine at
-a load average of 25 to 30, so wall times are long by a factor of about
-three. The table gives CPU time.
-
-| Run | Cells | CPU time | Peak memory | Per cell |
-|-----|------:|---------:|------------:|---------:|
-| Icarus compile, PDK cell modules | 64,226 | 11.3 s | 691 MB | 10.8 kB |
-| Icarus run (X check), PDK cell modules | 64,226 | 8.8 s | 241 MB | 3.8 kB |
-| Icarus compile, rewritten cells | 64,226 | 5.7 s | 232 MB | 3.6 kB |
-| Icarus run (X check), rewritten cells | 64,226 | 3.0 s | 64 MB | 1.0 kB |
-| Verilator build, previous flags (line coverage on) | 64,226 | stopped after 19 min (wall), two thirds built | 2.35 GB | |
-| Verilator build, no coverage, PDK flops, flat | 64,226 | 509 s | 2.48 GB | 7.9 ms |
-| Verilator build, PDK flops, flat | 9,614 | 86 s | 1.00 GB | |
-| Verilator build, two-state flops, flat | 9,614 | 86 s | 0.79 GB | |
-| Verilator build, two-state flops, hierarchical (3 blocks) | 64,226 | 946 s | 2.56 GB | 14.7 ms |
-| Verilator build, as above with C++ at -O0 | 64,226 | 470 s | 2.51 GB | 7.3 ms |
-
-The flat 64,226-cell model with the PDK flops ran 1.4 ms a cycle under
-random inputs, and the hierarchical one with two-state flops 0.095 ms at
--O1 and 0.27 ms at -O0. On the branch block the two-state flops cut the C++
-from 9.0 MB to 6.0 MB and the run time from 0.49 s to 0.05 s for 5,000
-cycles. About 40 s of each build is the Verilator run-time library. The
-hierarchical build took more CPU time than the flat one, because each block
-is verilated on its own (20 to 50 s each) and the pass over the engine's
-own 17,000 cells and the block boundaries made half of the 65 MB of C++.
-Its largest single process was that pass, at 1.23 GB. `make
-netlist-test-top` compiles the gate model at -O0.
-
-Scaled linearly to the 2.7 million cells of cpd_top, the Icarus X check
-needs about 9.7 GB and 4 minutes of CPU to compile, and 2.7 GB and 2
-minutes to run, where the PDK cell modules would need 29 GB to compile. A
-flat Verilator build would need about 60 GB in one process and 6 hours of
-CPU, so the hierarchical build is the only one that fits in memory. At
-7.3 ms a cell it needs about 5.5 hours of CPU, which is 2.7 hours with 2
-jobs or about 45 minutes with 8 jobs on an otherwise idle machine, and the
-scenario then runs in about 5 minutes. Each step of the build holds one
-block's own logic, so its peak depends on how much logic the netlist keeps
-directly in cpd_llrmem and cpd_outer, which is not known until the netlist
-exists.
-Neither check has run on the cpd_top netlist, because no cpd_top netlist
-exists.
+on the shared machine. The Icarus X check with the rewritten cells took
+5.7 s of CPU time and 232 MB to compile and 3.0 s and 64 MB to run, against
+11.3 s and 691 MB to compile with the PDK cell modules. The hierarchical
+Verilator build with two-state flops and C++ at -O0 took 470 s of CPU time
+at a peak of 2.51 GB and runs 0.27 ms a cycle, where a flat build took
+509 s at 2.48 GB in one process. Scaled linearly to the 2.4 million cells
+of cpd_top, the X check needs about 10 GB and a few minutes, and the
+Verilator build about 5.5 hours of CPU time in steps of one block each,
+about 45 minutes with 8 jobs on an idle machine. A flat build would need
+about 60 GB in one process.
+Neither check has run on the joined cpd_top netlist (see Known issues).
 
 ## Known issues
 
@@ -374,19 +380,54 @@ its specified operating range.
   of about 0.027 slot), and shortacq16 at seed 4 gives 0.039 slot (the loop
   moves by about 0.13 slot within 80 symbols of the preset, for a cause not
   found). These are the best figures.
-- The whole cpd_top did not finish synthesis on this machine (see
-  Synthesis), so paths between units and across the 16 inner engines are
-  not timed, and the gate-level top-level test (`make netlist-test-top`)
-  has not run.
+- The gate-level checks of the whole design have not run. The joined
+  cpd_top netlist of `make synth-top` was removed with its build folder
+  before `make netlist-xcheck-top` and `make netlist-test-top` could read
+  it, and a second synthesis run was stopped to leave memory for CI. From
+  the costs measured on one inner engine, the Icarus X check needs about
+  10 GB and the hierarchical Verilator build about 5.5 hours of CPU time
+  (about 45 minutes with 8 jobs on an idle machine), past the one hour
+  aimed at with 2 jobs.
+- The synthesis figures are from the RTL before the fixes of design review
+  rows 25 to 31 (see Synthesis).
 - Layout is incomplete (see Layout). The count-buffer bank misses hold at
-  the fast corner by 8.1 ps after two attempts, cpd_dbuf fails in clock
-  tree synthesis on the hold buffers of its input ports, and cpd_ingest,
-  the acquisition fold, the outer engine and the LLR bank have no finished
-  layout. One inner engine is 85,784 cells, past the
-  40,000-cell limit of one layout, and was not laid out, nor were its
-  blocks.
-- The time of a whole CI run on 2 cores is not measured (see Testing). It
-  is estimated at 100 to 110 minutes, not well inside the 120-minute limit.
+  the fast corner by 8.1 ps after two attempts. The LLR bank and the outer
+  engine were stopped in detailed routing, and the inner extrinsic block
+  was still in it when this release was made. The layouts of cpd_seq,
+  cpd_chest, cpd_ctl and cpd_track are of earlier RTL.
+- Paths that cross units without a register are timed only before
+  placement: the LLR read crossbar from cpd_llrmem's output register to the
+  outer engines (48 positions, a lane picked once, then 16:1 an engine),
+  the LLR write and read requests from the inner engines through the route
+  in cpd_inner into cpd_llrmem, and the shared window and alpha RAMs of
+  cpd_inner, whose data fans out to all 16 engines. A register on any of
+  them moves the schedules.
+- The real register-file macros' read-during-write behaviour is not known.
+  The models read the old data. The inner RAMs assert that a read and a
+  write never meet. cpd_dbuf's read-modify-write merge has not been
+  checked against a write-through macro.
+- The watch set of `make acq-acceptance` is one fixed run a case, and its
+  M=32, ns=12 cases never carry an event past a window's open slot. That
+  path is tested only by `test-ingest-carry_sat` and `test-ingest-watch`.
+- The constrained-random scenarios do not yet draw an ENABLE clear between
+  bursts, ITER_MAX writes of 0 or 9 to 15, a refused FM_MODE write in the
+  MAX_M=64 build, a hard reset during traffic, more than one soft reset, a
+  header with three bit errors, or live acquisition, and a burst that is
+  not cut carries at most 4 codewords. In the model, a forced mode above
+  MAX_M gives no mode, where the specification keeps the old value; no
+  scenario writes one.
+- No top-level scenario places a new burst start on the last beat of a
+  codeword. The decision cycle of an early end is tested in the control
+  unit bench (`test-ctl-start-drain`), and the model counts a codeword
+  complete by NCO windows, so the two could differ at that edge.
+- About 30,000 flops of the inner engines are pipeline copies (53 bits
+  over 15 stages and 176 bits over 6 stages in each engine), the outer
+  write crossbar repeats its bank compare in every lane, and the saturation
+  functions and the step and slot widths of the outer decoder are defined
+  in more than one file.
+- The time of a whole CI run on 2 cores is over the 120-minute limit on
+  the shared machine after two attempts at it (see Testing), and it was not
+  measured on an idle machine.
 - Mutant row 7 (cpd_inner schedule) is proved equivalent by
   `make formal-proof-inner_alpha` with the engines as free stand-ins that
   end a phase only after the window schedule stops. That condition is the
@@ -399,8 +440,9 @@ its specified operating range.
   of 29 against a threshold of 29 at that seed's 37 ppm offset.
 - One acquisition unit run of the watch set at M=32, ns=12, nb=0.05 was
   seen to stop on a cpd_ingest assertion during development of the sync
-  threshold change. The case passed in the final `make acq-acceptance`,
-  and the cause was not looked into.
+  threshold change. It did not come back in 294 runs of that case and its
+  neighbours, and its cause is not known. A failed acceptance run now
+  prints the simulator's error lines.
 - A new burst whose signal is below about 0.4 times that of the current
   burst can be missed by the new-preamble watch, and then ends the current
   burst by loss of signal instead.
