@@ -131,19 +131,23 @@ def out_of_memory(log_path):
         return OUT_OF_MEMORY_RE.search(handle.read()) is not None
 
 
+def list_lines(path):
+    """The lines of a list file without comments and blank lines, none if absent."""
+    if not os.path.exists(path):
+        return []
+    with open(path, encoding="utf-8") as handle:
+        lines = (raw.split("#", 1)[0].strip() for raw in handle)
+        return [line for line in lines if line]
+
+
 def read_waivers(path):
     """Waived survivors by id. At most two may be waived, each with a reason."""
     waivers = {}
-    if os.path.exists(path):
-        with open(path, encoding="utf-8") as handle:
-            for raw in handle:
-                line = raw.split("#", 1)[0].strip()
-                if not line:
-                    continue
-                fields = line.split(None, 1)
-                if len(fields) < 2:
-                    sys.exit(f"mutants: waiver {fields[0]} needs a reason")
-                waivers[fields[0]] = fields[1]
+    for line in list_lines(path):
+        fields = line.split(None, 1)
+        if len(fields) < 2:
+            sys.exit(f"mutants: waiver {fields[0]} needs a reason")
+        waivers[fields[0]] = fields[1]
     if len(waivers) > 2:
         sys.exit(f"mutants: {len(waivers)} waivers, at most 2 are allowed")
     return waivers
@@ -152,16 +156,11 @@ def read_waivers(path):
 def read_equivalent(path):
     """Survivors with an equivalence proof: id to (make target, statement)."""
     proofs = {}
-    if os.path.exists(path):
-        with open(path, encoding="utf-8") as handle:
-            for raw in handle:
-                line = raw.split("#", 1)[0].strip()
-                if not line:
-                    continue
-                fields = line.split(None, 2)
-                if len(fields) < 3:
-                    sys.exit(f"mutants: equivalence entry {fields[0]} needs a target and a statement")
-                proofs[fields[0]] = (fields[1], fields[2])
+    for line in list_lines(path):
+        fields = line.split(None, 2)
+        if len(fields) < 3:
+            sys.exit(f"mutants: equivalence entry {fields[0]} needs a target and a statement")
+        proofs[fields[0]] = (fields[1], fields[2])
     return proofs
 
 
@@ -195,12 +194,10 @@ KILLS_HEADER = """\
 
 def read_kills(path):
     kills = {}
-    if os.path.exists(path):
-        with open(path, encoding="utf-8") as handle:
-            for raw in handle:
-                fields = raw.split("#", 1)[0].split()
-                if len(fields) == 2:
-                    kills[fields[0]] = fields[1]
+    for line in list_lines(path):
+        fields = line.split()
+        if len(fields) == 2:
+            kills[fields[0]] = fields[1]
     return kills
 
 
