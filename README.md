@@ -97,16 +97,19 @@ Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
 yices and bitwuzla, ccache, Python 3 with NumPy and SciPy, Icarus Verilog for the netlist checks,
 and the OpenROAD flow scripts for synthesis and layout.
 
-The last full `.ci/run` on the final state ran on an 8-core machine shared
-with a 2-core CI run, three layouts and a synthesis. Every step passed, and
+The last full `.ci/run` ran on the final state, apart from a later change
+to how the mutant runner reads its lists (checked by running mutant row 4),
+on an 8-core machine shared with a 2-core CI run, three layouts and a
+synthesis. Every step passed, and
 the run took 3,845 s: lint 166 s, test 3,000 s (172 passed, 0 failed, 7
 jobs, 12,507 s of CPU time), coverage 5 s, elab 86 s, formal 30 s and
 mutants 542 s (2,619 s of CPU time). The aim of about 30 minutes on 8 cores
 is therefore not shown, and the CPU times, taken at a load average of 10 to
 30, are higher than those of an idle machine.
 
-A run limited to 2 cores (taskset) on the same shared machine, on a state
-two merges earlier, had finished 150 of its 172 tests after 152 minutes,
+A run limited to 2 cores (taskset) on the same shared machine, on an
+earlier state of this release without the decision buffer, early-end and
+second random draw changes, had finished 155 of its 167 tests after 156 minutes,
 past the 120-minute limit, so the 2-core time is a miss. It was not
 measured on an idle machine. The steps were made cheaper in this release:
 each mutant row runs first the target that killed it in the last run
