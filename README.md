@@ -109,9 +109,11 @@ is therefore not shown, and the CPU times, taken at a load average of 10 to
 
 A run limited to 2 cores (taskset) on the same shared machine, on an
 earlier state of this release without the decision buffer, early-end and
-second random draw changes, had finished 155 of its 167 tests after 156 minutes,
-past the 120-minute limit, so the 2-core time is a miss. It was not
-measured on an idle machine. The steps were made cheaper in this release:
+second random draw changes, passed lint, test (9,218 s with 2 jobs,
+13,815 s of CPU time, every test passed), coverage, elab and formal, and
+had run 4 of its 31 mutant rows after 174 minutes, past the 120-minute
+limit, so the 2-core time is a miss. It was not measured on an idle
+machine. The steps were made cheaper in this release:
 each mutant row runs first the target that killed it in the last run
 (`dv/mutants/kills.txt`, rewritten by `run.py --update-kills`), unit
 benches stop at the first failing case in mutant runs and build without
