@@ -58,5 +58,5 @@ test-cwbuf test-cwbuf-64:
 	  $(SIM_RUN) $(BUF_BUILD)/cwbuf$(MAX_M_TEST)/obj/tb_cwbuf +case=$(BUF_BUILD)/cwbuf$(MAX_M_TEST)/$$c \
 	    > $(BUF_BUILD)/cwbuf$(MAX_M_TEST)/$$c.log 2>&1; \
 	  echo "$$c: $$(grep -E '^(PASS|FAIL)' $(BUF_BUILD)/cwbuf$(MAX_M_TEST)/$$c.log | tail -1)"; \
-	  grep -q "^PASS" $(BUF_BUILD)/cwbuf$(MAX_M_TEST)/$$c.log || { fail=1; test -z "$(STOP_AT_FAIL)" || break; }; \
+	  grep -q "^PASS" $(BUF_BUILD)/cwbuf$(MAX_M_TEST)/$$c.log || $(CASE_FAILED); \
 	done; exit $$fail

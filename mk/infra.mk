@@ -49,10 +49,12 @@ top-macros:
 # Mutant runs
 # -----------------------------------------------------------------------------
 # The mutant runner sets both, because one failing case is enough to kill a
-# mutant. STOP_AT_FAIL=1 ends the case loop of a unit target at its first
-# failing case. UNIT_COPT replaces the -O1 of the acquisition bench, whose
-# build costs more than its short failing runs. The count buffer bench keeps
-# -O1, because without optimization its cases cost more than the build saves.
+# mutant. STOP_AT_FAIL=1 ends a unit target at its first failing case, which
+# the case loops report through CASE_FAILED. UNIT_COPT replaces the -O1 of
+# the acquisition bench, whose build costs more than its short failing runs.
+# The count buffer bench keeps -O1, because without optimization its cases
+# cost more than the build saves.
 # Left empty, every case runs and each bench keeps its own level.
 STOP_AT_FAIL ?=
 UNIT_COPT    ?=
+CASE_FAILED   = { fail=1; test -z "$(STOP_AT_FAIL)" || exit 1; }

@@ -53,15 +53,14 @@ test-inner: $(INNER_STAMP) $(INNER_BUILD)/tb/cpd_inner_tb
 	  $(SIM_RUN) $(INNER_BUILD)/tb/cpd_inner_tb +case=$(INNER_BUILD)/cases/$$name +srst_at=200 \
 	    > $(INNER_BUILD)/$$name.log 2>&1; \
 	  grep -E "^(INFO|PASS|FAIL|ERROR)" $(INNER_BUILD)/$$name.log | grep -v "image matches"; \
-	  grep -q "^PASS" $(INNER_BUILD)/$$name.log || { fail=1; test -z "$(STOP_AT_FAIL)" || break; }; \
+	  grep -q "^PASS" $(INNER_BUILD)/$$name.log || $(CASE_FAILED); \
 	done; \
 	for c in $(INNER_SRST); do \
-	  test -z "$(STOP_AT_FAIL)" || test $$fail = 0 || break; \
 	  name=$${c%%:*}; \
 	  $(SIM_RUN) $(INNER_BUILD)/tb/cpd_inner_tb +case=$(INNER_BUILD)/cases/$$name +srst_at=$${c##*:} \
 	    > $(INNER_BUILD)/$${name}_srst.log 2>&1; \
 	  grep -E "^(INFO soft|PASS|FAIL|ERROR)" $(INNER_BUILD)/$${name}_srst.log; \
-	  grep -q "^PASS" $(INNER_BUILD)/$${name}_srst.log || { fail=1; test -z "$(STOP_AT_FAIL)" || break; }; \
+	  grep -q "^PASS" $(INNER_BUILD)/$${name}_srst.log || $(CASE_FAILED); \
 	done; exit $$fail
 
 # -----------------------------------------------------------------------------
@@ -84,7 +83,7 @@ test-inner-max64: $(INNER_STAMP) $(INNER_BUILD)/tb64/cpd_inner_tb
 	  $(SIM_RUN) $(INNER_BUILD)/tb64/cpd_inner_tb +case=$(INNER_BUILD)/cases/$$name \
 	    > $(INNER_BUILD)/max64_$$name.log 2>&1; \
 	  grep -E "^(PASS|FAIL|ERROR)" $(INNER_BUILD)/max64_$$name.log; \
-	  grep -q "^PASS" $(INNER_BUILD)/max64_$$name.log || { fail=1; test -z "$(STOP_AT_FAIL)" || break; }; \
+	  grep -q "^PASS" $(INNER_BUILD)/max64_$$name.log || $(CASE_FAILED); \
 	done; exit $$fail
 
 # -----------------------------------------------------------------------------

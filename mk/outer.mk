@@ -48,15 +48,14 @@ test-outer: outer-cases
 	@fail=0; for c in $(OUTER_CASES); do \
 	  $(SIM_RUN) $(OUTER_BUILD)/tb_outer/tb_outer +case=$(OUTER_BUILD)/cases/$$c > $(OUTER_BUILD)/$$c.log 2>&1; \
 	  grep -E "^(INFO|PASS|FAIL|ERROR)" $(OUTER_BUILD)/$$c.log | grep -v "iteration [2-8] " ; \
-	  grep -q "^PASS" $(OUTER_BUILD)/$$c.log || { fail=1; test -z "$(STOP_AT_FAIL)" || break; }; \
+	  grep -q "^PASS" $(OUTER_BUILD)/$$c.log || $(CASE_FAILED); \
 	done; \
 	for c in $(OUTER_SRST); do \
-	  test -z "$(STOP_AT_FAIL)" || test $$fail = 0 || break; \
 	  name=$${c%%:*}; \
 	  $(SIM_RUN) $(OUTER_BUILD)/tb_outer/tb_outer +case=$(OUTER_BUILD)/cases/$$name +srst_at=$${c##*:} \
 	    > $(OUTER_BUILD)/$${name}_srst.log 2>&1; \
 	  grep -E "^(PASS|FAIL|ERROR|INFO: soft)" $(OUTER_BUILD)/$${name}_srst.log; \
-	  grep -q "^PASS" $(OUTER_BUILD)/$${name}_srst.log || { fail=1; test -z "$(STOP_AT_FAIL)" || break; }; \
+	  grep -q "^PASS" $(OUTER_BUILD)/$${name}_srst.log || $(CASE_FAILED); \
 	done; exit $$fail
 
 # -----------------------------------------------------------------------------
@@ -103,7 +102,7 @@ test-dec-seeds: outer-cases
 	    > $(OUTER_BUILD)/tb_dec_seed$$seed.log 2>&1; \
 	  echo "seed $$seed: $$(grep -E '^(PASS|FAIL)' $(OUTER_BUILD)/tb_dec_seed$$seed.log)"; \
 	  grep -E "^ERROR|%Fatal|%Error" $(OUTER_BUILD)/tb_dec_seed$$seed.log | head -5; \
-	  grep -q "^PASS" $(OUTER_BUILD)/tb_dec_seed$$seed.log || { fail=1; test -z "$(STOP_AT_FAIL)" || break; }; \
+	  grep -q "^PASS" $(OUTER_BUILD)/tb_dec_seed$$seed.log || $(CASE_FAILED); \
 	done; exit $$fail
 
 # -----------------------------------------------------------------------------
