@@ -408,13 +408,39 @@ Short acq.    16   −45 ppm           1 ppm/s     0.009  0.039   4    1
 ============= ==== ================= =========== ====== ======= ==== =======
 
 The second figure of a forced case is the error of the programmed rate.
-Misses counts the seeds above 0.03 slot. The target is not yet met in two
-cases. The stress case at M=128 runs at 2,000 times the drift of the
-target, and at the default shifts its integral gain leaves a lag of about
-0.027 slot, estimated from the drift and the slope of e. At seed 4 of the
-short case through acquisition the loop ends the preamble about 0.1 slot
-off and passes the header with an offset that decays over the whole burst.
-The cause of that offset in the preamble has not been found.
+Misses counts the seeds above 0.03 slot.
+
+Limitations
+^^^^^^^^^^^
+
+The target is not met in two of the 220 runs. Both misses come from the
+loop as specified.
+
+The stress case at M=128 runs at 2,000 times the drift of the target. At
+the default shifts its integral gain leaves a lag of about 0.027 slot,
+estimated from the drift and the slope of e.
+
+At seed 4 of the short case through acquisition the preset is close (0.02
+slot, with a rate error of 20 ppm), but the first Sync symbols happen to
+carry early photons. Over the first 80 Sync symbols e averages −15,
+although the NCO is then 0.09 slot ahead on average, which gives about +19
+in the mean. The widest shifts of the Preset stage (kp = 6 and ki = 5) hold
+until n reaches 512, which is about 560 updates after the preset. At those
+shifts the loop follows the noise to 0.13 slot within 80 symbols and is
+still 0.08 slot off when the schedule narrows. The integral term then turns
+that offset into a rate error of about 5 ppm by symbol 1,000. Against that
+rate error the proportional term at the narrower shifts holds a lag of
+about 0.04 slot, and the integral term at KI = 11 removes it only over
+thousands of symbols. The measured span therefore has a mean error of
+−0.038 slot and an RMS error of 0.039 slot.
+
+In both runs the slot counts and timing sums of every symbol, the error,
+shifts, loop terms and lock average of every loop update, and the NCO
+position of every window were recomputed from the equations of this
+chapter, and the loop updates were also compared with the bit-true model.
+All of them agree with the RTL, over 4,490 updates and 11,246 windows at
+seed 4 of the short case and 4,328 updates and 81,332 windows at seed 6 of
+the stress case.
 
 Unit signals
 ------------
