@@ -346,9 +346,9 @@ Lock
 The error average A is a 13-bit value, set to 8191 at a start and updated
 with the pulse sum of every symbol that updates the loop as
 
-   A = A + |s| − (A >> 4)
+   A = A + \|s\| − (A >> 4)
 
-so that A settles at 16 times the mean of |s|. o_lock is asserted while a
+so that A settles at 16 times the mean of \|s\|. o_lock is asserted while a
 frame is running and A ≤ i_lock_thr.
 
 Loss of signal
