@@ -379,6 +379,11 @@ its gain schedule. The host writes the same shifts again once o_lock is set,
 1,500 symbols after the frame start, except in the cases without a gain
 write.
 
+Each run also checks the loop against this chapter. From the data slots
+that cpd_ingest passes to cpd_track, the equations of the loop give the NCO
+position of every window of the frame, and from the events they give the
+count and timing sum of every slot. A run with any difference fails.
+
 The RMS error is taken over every symbol from the 2,000th symbol after the
 frame start to the end of the burst. In these runs o_lock is first set
 within 69 symbols of the frame start, so the measurement begins 1,931 to
@@ -434,13 +439,11 @@ about 0.04 slot, and the integral term at KI = 11 removes it only over
 thousands of symbols. The measured span therefore has a mean error of
 −0.038 slot and an RMS error of 0.039 slot.
 
-In both runs the slot counts and timing sums of every symbol, the error,
-shifts, loop terms and lock average of every loop update, and the NCO
-position of every window were recomputed from the equations of this
-chapter, and the loop updates were also compared with the bit-true model.
-All of them agree with the RTL, over 4,490 updates and 11,246 windows at
-seed 4 of the short case and 4,328 updates and 81,332 windows at seed 6 of
-the stress case.
+Both runs pass the loop check above. In addition, the error, shifts, loop
+terms and lock average of every loop update were read from the RTL and
+compared with the bit-true model and with the equations of this chapter.
+They agree over all 4,490 updates at seed 4 of the short case and all
+4,328 updates at seed 6 of the stress case.
 
 Unit signals
 ------------

@@ -150,6 +150,7 @@ module tb_track_accept;
   // tracking gains as a host would, once o_lock is set some symbols after the
   // frame start.
   int                      log_fd;
+  int                      trace_fd;
   int                      cycle;
   int                      switch_syms;
   int                      framed_syms;
@@ -180,6 +181,31 @@ module tb_track_accept;
       if (sync_found) $fdisplay(log_fd, "found %0d", cycle);
       if (sync_miss) $fdisplay(log_fd, "miss %0d", cycle);
       if (los) $fdisplay(log_fd, "los %0d", cycle);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Loop trace
+  // ---------------------------------------------------------------------------
+  // With +trace, every active window, every batch of completed data slots and
+  // the rate word of every acquisition preset go to trace.txt, so that the NCO
+  // can be checked against the loop equations from the slots alone.
+  always @(posedge clk) begin
+    if ((trace_fd != 0) && rst_n && (cycle >= 1)) begin
+      if (nco.active) $fdisplay(trace_fd, "win %0d %0d", cycle - 1, nco.pos);
+    end
+    if ((trace_fd != 0) && rst_n && (cycle >= 0)) begin
+      if (acq_preset && !ft_en) $fdisplay(trace_fd, "load %0d %0d", cycle, acq_rate);
+      if (|slot_valid) begin
+        $fwrite(trace_fd, "slots %0d", cycle);
+        for (int k = 0; k < WIN_SLOTS; k++) begin
+          if (slot_valid[k]) begin
+            $fwrite(trace_fd, " %0d:%0d:%0d:%0d", slot_count[k], slot_tsum[k], slot_last[k],
+                    int'(slot_field[k]));
+          end
+        end
+        $fwrite(trace_fd, "\n");
+      end
     end
   end
 
@@ -227,6 +253,11 @@ module tb_track_accept;
 
     log_fd = $fopen({dir, "/log.txt"}, "w");
     if (log_fd == 0) $fatal(1, "cannot write %s/log.txt", dir);
+    trace_fd = 0;
+    if ($test$plusargs("trace")) begin
+      trace_fd = $fopen({dir, "/trace.txt"}, "w");
+      if (trace_fd == 0) $fatal(1, "cannot write %s/trace.txt", dir);
+    end
 
     ft_en       = (use_ft != 0);
     ft_rate     = rate_word;
@@ -301,6 +332,7 @@ module tb_track_accept;
     $fclose(fd);
     $fdisplay(log_fd, "end %0d", ncycles);
     $fclose(log_fd);
+    if (trace_fd != 0) $fclose(trace_fd);
     $finish;
   end
 

@@ -31,6 +31,23 @@ LOOP_KP       = 9
 LOOP_KI       = 11
 TRACK_KP      = 9
 TRACK_KI      = 11
+FIELD_NONE    = 0
+LOCK_THR      = 0x200
+LOCK_START    = 8191
+LOCKED_MAX    = 65535
+CORR_LIMIT    = 1 << 20
+FREQ_LIMIT    = 1 << 22
+FREQ_FRACTION = 8
+LOOP_DELAY    = 4
+TSUM_W        = 10
+COUNT_MAX     = 15
+
+#               offset  kp_wide  ki_wide
+GEAR_STAGES = {
+    "forced":  (2,      5,       5),
+    "preset":  (2,      6,       5),
+    "payload": (2,      5,       6),
+}
 
 
 # -----------------------------------------------------------------------------
@@ -211,21 +228,179 @@ def measure(name, case, stream, burst, forced, log, marks):
 
 
 # -----------------------------------------------------------------------------
+# Loop recomputed from the slots and the events
+# -----------------------------------------------------------------------------
+def read_trace(path):
+    """Windows (cycle, position), slots (count, sum, last, field) and loads (cycle, rate)."""
+    text = {"win": [], "load": [], "slots": []}
+    for line in open(path):
+        kind, _, rest = line.partition(" ")
+        if kind not in text:
+            raise ValueError(f"unparsed trace line: {line.strip()}")
+        if kind == "slots":
+            rest = rest.split(" ", 1)[1]
+        text[kind].append(rest)
+
+    def table(lines, width):
+        values = " ".join(lines).replace(":", " ").split()
+        return np.array(values, dtype=np.int64).reshape(-1, width)
+
+    slots = table(text["slots"], 4)
+    slots[:, 1] -= (slots[:, 1] >> (TSUM_W - 1)) << TSUM_W
+    return table(text["win"], 2).tolist(), slots, table(text["load"], 2).tolist()
+
+
+def clamp(value, low, high):
+    return max(low, min(high, value))
+
+
+def trace_symbols(slots):
+    """Fields and data slots (count, timing sum) of the symbols in order."""
+    ends = np.flatnonzero(slots[:, 2]) + 1
+    symbols = []
+    for group in np.split(slots[:ends[-1]], ends[:-1]) if ends.size else []:
+        if group[-1, 3] != FIELD_NONE:
+            symbols.append((int(group[-1, 3]), group[:, :2]))
+    return symbols
+
+
+def loop_error(field, data):
+    """Error e and pulse sum s of one symbol."""
+    counts, sums = data[:, 0], data[:, 1]
+    pulse = int(np.argmax(counts))
+    if np.count_nonzero(counts == counts[pulse]) > 1:
+        return 0, 0
+    if pulse in (0, counts.size - 1):
+        return int(sums[pulse]) * (4 if field == FIELD_SYNC else 1), int(sums[pulse])
+    return int(sums[pulse]) + 128 * int(counts[pulse + 1] - counts[pulse - 1]), int(sums[pulse])
+
+
+def loop_updates(case, symbols):
+    """Correction c and frequency term I of every symbol that updates the loop."""
+    stage = "forced" if case.forced else "preset"
+    integral, average, locked = 0, LOCK_START, 0
+    updates = {}
+    for number, (field, data) in enumerate(symbols):
+        if field not in (FIELD_SYNC, FIELD_HEADER, FIELD_PAYLOAD):
+            continue
+        shift = case.m_code if field == FIELD_PAYLOAD else 0
+        if shift and stage != "payload":
+            stage, locked = "payload", 0
+        offset, kp_wide, ki_wide = GEAR_STAGES[stage]
+        k = max(locked.bit_length() - 1, 0) - offset
+        kp = min(LOOP_KP, max(kp_wide, k))
+        ki = min(LOOP_KI + shift, max(ki_wide, 2 * k - 7 + shift))
+
+        error, pulse_sum = loop_error(field, data)
+        correction = clamp((error << 16) >> kp, -CORR_LIMIT, CORR_LIMIT)
+        integral = clamp(integral - ((error << 14) >> ki), -FREQ_LIMIT, FREQ_LIMIT)
+        updates[number] = (correction, integral)
+
+        average = average + abs(pulse_sum) - (average >> 4)
+        if average <= LOCK_THR:
+            locked = min(locked + 1, LOCKED_MAX)
+    return updates
+
+
+def check_loop(case, stream, forced, trace):
+    """Errors of the first frame's NCO positions and slot sums, from the trace."""
+    windows, slots, loads = trace
+    if case.track_kp != LOOP_KP or case.track_ki != LOOP_KI:
+        return ["loop check needs one set of shifts for the whole run"]
+    if not windows or (forced is None and not loads):
+        return ["loop check: no NCO load in the trace"]
+
+    # First frame, up to the NCO stop or the next load
+    frame = windows[:1]
+    for window in windows[1:]:
+        if window[0] != frame[-1][0] + 1 or (len(loads) > 1 and window[0] >= loads[1][0]):
+            break
+        frame.append(window)
+    rate = forced[0] if forced is not None else loads[0][1]
+    symbols = trace_symbols(slots)
+    if not symbols:
+        return ["loop check: no symbol in the trace"]
+
+    lengths = [data.shape[0] + data.shape[0] // 4 for _, data in symbols]
+
+    def length(number):
+        return code.FRAME_SLOTS if number < 0 else lengths[min(number, len(lengths) - 1)]
+
+    # NCO update of every window
+    errors = []
+    updates = loop_updates(case, symbols)
+    number, integral = -1, 0
+    window_symbol = {}
+    for (cycle, position), (_, next_position) in zip(frame, frame[1:]):
+        window_symbol[cycle] = (number, position)
+        correction = 0
+        if number - LOOP_DELAY in updates:
+            correction, integral = updates.pop(number - LOOP_DELAY)
+        step = position + rate + (integral >> FREQ_FRACTION) - correction
+        wrap = step >= length(number) * ONE_SLOT
+        if wrap:
+            step -= length(number) * ONE_SLOT
+        if step != next_position:
+            errors.append(f"window {cycle + 1} holds NCO position {next_position:08x}, "
+                          f"the loop equations give {step:08x}")
+            return errors
+        if wrap:
+            number += 1
+    if number < LOCK_SKIP:
+        errors.append(f"loop check covers only {number} symbols of the frame")
+        return errors
+
+    # Slot sums from the events of the frame's windows
+    counts, sums = {}, {}
+    for cycle, tick in zip(stream.cycles.tolist(), (stream.ticks % TICKS_PER_WIN).tolist()):
+        if cycle not in window_symbol:
+            continue
+        owner, position = window_symbol[cycle]
+        position += tick * (ONE_SLOT >> 4) + (ONE_SLOT >> 5)
+        slot = position // ONE_SLOT
+        timing = 2 * ((position % ONE_SLOT) >> 19) - 31
+        if slot >= length(owner):
+            slot -= length(owner)
+            owner += 1
+        if owner < 0:
+            continue
+        count = counts.setdefault(owner, np.zeros(length(owner), dtype=np.int64))
+        total = sums.setdefault(owner, np.zeros(length(owner), dtype=np.int64))
+        count[slot] = min(COUNT_MAX, count[slot] + 1)
+        total[slot] += timing
+    for owner in range(min(number - 1, len(symbols))):
+        data = symbols[owner][1]
+        size = data.shape[0]
+        count = counts.get(owner, np.zeros(size, dtype=np.int64))[:size]
+        total = sums.get(owner, np.zeros(size, dtype=np.int64))[:size]
+        if not (np.array_equal(data[:, 0], count) and np.array_equal(data[:, 1], total)):
+            errors.append(f"symbol {owner} of the frame has other slot sums than its events give")
+            return errors
+    return errors
+
+
+# -----------------------------------------------------------------------------
 # Runs
 # -----------------------------------------------------------------------------
 def run_one(name, sim, out, seed):
     case, link, burst, stream, rng = build(name, seed)
     folder = os.path.join(out, f"{name}-{seed}")
     forced = write_case(folder, case, link, stream, rng)
-    result = subprocess.run([sim, f"+case={folder}"], capture_output=True, text=True)
+    result = subprocess.run([sim, f"+case={folder}", "+trace"], capture_output=True, text=True)
     if result.returncode != 0:
         return (f"{name}: simulation failed", [result.stdout[-2000:] + result.stderr[-2000:]],
                 float("inf"))
     log, marks = read_log(os.path.join(folder, "log.txt"))
     outcome = measure(name, case, stream, burst, forced, log, marks)
+
+    # The trace is large, so it is kept only when the loop check fails
+    trace_path = os.path.join(folder, "trace.txt")
+    loop_errors = check_loop(case, stream, forced, read_trace(trace_path))
+    if not loop_errors:
+        os.remove(trace_path)
     if len(outcome) == 2:
-        return outcome[0], outcome[1], float("inf")
-    return outcome
+        return outcome[0], outcome[1] + loop_errors, float("inf")
+    return outcome[0], outcome[1] + loop_errors, outcome[2]
 
 
 def main():
