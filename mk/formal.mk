@@ -16,7 +16,8 @@ FORMAL_PROOFS  := cwbuf-own:dv/formal/cpd_cwbuf_own.sby \
                   pi-n60:dv/formal/cpd_outer_pi_n60.sby \
                   pi-n120:dv/formal/cpd_outer_pi_n120.sby \
                   inner-alpha:dv/formal/cpd_inner_alpha.sby \
-                  ingest-slots:dv/formal/cpd_ingest_slots.sby
+                  ingest-slots:dv/formal/cpd_ingest_slots.sby \
+                  ingest-pack:dv/formal/cpd_ingest_pack.sby
 
 formal_names    = $(foreach entry,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(entry))))
 formal_script   = $(patsubst $(1):%,%,$(filter $(1):%,$(FORMAL_PROOFS)))
