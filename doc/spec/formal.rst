@@ -27,20 +27,23 @@ induction proof (mode prove, engine smtbmc) is unbounded, and its depth is
 the induction length k. A bounded proof (mode bmc) holds only up to its
 depth. The run times were measured one proof at a time on an 8-core machine
 heavily loaded by other jobs, and include the model build. The whole target
-took 156 seconds.
+took 156 seconds before the two ingest proofs were added, and they were timed
+on their own.
 
-=========== ======================== ================== ======= =========== ==========
-Proof       Harness                  Engine             Mode    Depth       Run time
-=========== ======================== ================== ======= =========== ==========
-cwbuf-own   cpd_cwbuf_formal         yices              prove   k = 6       13 s
-ctl-order   cpd_ctl_order_formal     bitwuzla, --syn    prove   k = 2       72 s
-ctl-axil    cpd_ctl_axil_formal      yices              prove   k = 4       3 s
-take        cpd_take_formal          yices              prove   k = 2       3 s
-dbuf-own    cpd_dbuf_own_formal      yices              prove   k = 4       7 s
-pi-n60      cpd_outer_pi_formal      yices              bmc     40          8 s
-pi-n120     cpd_outer_pi_formal      yices              bmc     40          11 s
-inner-alpha cpd_inner_alpha_formal   yices              prove   k = 14      38 s
-=========== ======================== ================== ======= =========== ==========
+============ ======================== ================== ======= =========== ==========
+Proof        Harness                  Engine             Mode    Depth       Run time
+============ ======================== ================== ======= =========== ==========
+cwbuf-own    cpd_cwbuf_formal         yices              prove   k = 6       13 s
+ctl-order    cpd_ctl_order_formal     bitwuzla, --syn    prove   k = 2       72 s
+ctl-axil     cpd_ctl_axil_formal      yices              prove   k = 4       3 s
+take         cpd_take_formal          yices              prove   k = 2       3 s
+dbuf-own     cpd_dbuf_own_formal      yices              prove   k = 4       7 s
+pi-n60       cpd_outer_pi_formal      yices              bmc     40          8 s
+pi-n120      cpd_outer_pi_formal      yices              bmc     40          11 s
+inner-alpha  cpd_inner_alpha_formal   yices              prove   k = 14      38 s
+ingest-slots cpd_ingest_formal        yices              prove   k = 3       8 s
+ingest-pack  cpd_ingest_flow_formal   abc bmc3           bmc     14          50 s
+============ ======================== ================== ======= =========== ==========
 
 The RAMs in the harnesses are replaced by the stand-ins in dv/formal/stub,
 which keep the ports and read latency and return free (cpd_ram_1r1w) or zero
@@ -210,3 +213,115 @@ invariant a_needed gives the needed entries from those two tokens alone
 s - 1 down to the backward step), and induction closes at k = 14, past the
 pipeline length. Three more invariants keep the schedule counters in range
 while a phase runs.
+
+Slot assignment and beat packing
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+ingest-slots holds cpd_ingest with cpd_track (harness cpd_ingest_formal).
+The loop of cpd_track is replaced by the stand-in in dv/formal/stub, whose
+outputs are free in every cycle. Its steps are assumed to be the rate word
+plus a frequency term within ±2^14 NCO units and, for the step that applies
+a correction, minus a correction within ±2^20 NCO units, which are the
+limits of the loop filter. A correction can therefore land in any window,
+not only in the first window of a symbol, and loss of signal can end a frame
+at any symbol. Events are free on every lane, with any tick and any window
+number. A rate word is assumed to lie within ±100 ppm of nominal when it is
+armed or preset. Phases, start times, arm pulses, presets, frame pulses,
+stops, modes, the soft reset and i_rst_n are free, with i_rst_n low in the
+first cycle.
+
+The properties at the end of cpd_ingest and cpd_ingest_pack are written with
+implication, which the proof flow does not read, so the harness states each
+of them again as one expression with the same disable condition. The
+properties below are proved by induction.
+
+====================== ===================================================
+Property               Statement
+====================== ===================================================
+a_no_late_event        No event lands past the slot after the first slot
+                       that the window leaves open
+a_done_range           A window completes at most 9 slots
+a_open_count           The open slot holds the events of one window at most
+a_carry_short          Only a window that completes 7 slots carries events
+                       into slot 1 of the next window
+a_beat_aligned         The slot buffer is read at multiples of 8
+====================== ===================================================
+
+Induction closes at k = 3 with the helper invariants below, which hold the
+NCO state of cpd_track within the limits of the timing chapter. With them
+every window completes 7 to 9 slots, and the stages of cpd_ingest follow from
+the two windows before.
+
+====================== ===================================================
+Invariant              Statement
+====================== ===================================================
+h_rate, h_ft_rate      The rate register and an armed rate word lie within
+                       ±100 ppm of nominal
+h_step                 The step lies within those limits widened by
+                       ±2^14 NCO units
+h_payload_m,           The payload order, the order of the window and that
+h_data_len             of the next symbol are 16, 32, 64 or 128, and the
+                       symbol length is 1.25·M
+h_position             The integer part of Φ is below the symbol length
+h_done                 The completed-slot count is 0 or 7 to 9
+====================== ===================================================
+
+The other two properties of cpd_ingest_pack, a_no_overflow (the buffer of 32
+counts never overflows) and a_guard_once (a symbol's guard sum is taken
+before the next symbol ends), depend on how fast slots complete over a whole
+symbol. The buffer gains at most one slot in a window of 9 slots and drains
+during the guard slots, so an inductive invariant would have to bound the
+NCO advance over up to 17 windows. No such invariant has been written, and
+neither property is inductive at k = 6, where the induction step starts from
+a buffer state that no run reaches. ingest-slots leaves them out, and
+ingest-pack checks them, with a_beat_aligned, to a bounded depth only.
+
+ingest-pack holds cpd_ingest on cpd_ingest_flow_formal, in which a free
+window source takes the place of cpd_track. The source follows the NCO rules
+of the timing chapter with every choice left open. The first window of a
+symbol takes any step from 0x07EF_8B93 to 0x0810_746D and sets a plain step
+within ±(100 ppm + 2^14 NCO units) for the windows after it. The PPM order
+and beat enable of every symbol, loads with any phase, stops and soft resets
+are free. The source presents no events, because the three properties read
+slot flags only. It reaches a payload symbol of any order within 3 windows
+of a load, where cpd_track needs 136 symbols.
+
+The deeper runs below were made outside ``make formal``, with the same
+harnesses, on the loaded machine. A run with the order held adds one
+assumption that fixes the PPM order of every symbol that begins after the
+load window. The pdr run used an earlier form of the source that took a free
+step in every window, with short steps in the first window of a symbol only,
+which allows every sequence of the form above. None of the runs found a
+failure or proved a_no_overflow or a_guard_once.
+
+=========================== ========= ========================== ==========
+Harness                     Engine    Result                     Run time
+=========================== ========= ========================== ==========
+cpd_ingest_formal           abc bmc3  All 14 assertions hold to  19 min
+                                      depth 33
+cpd_ingest_flow_formal      abc bmc3  The three properties hold  20 min
+                                      to depth 19, and depth 20
+                                      did not finish
+cpd_ingest_flow_formal,     abc bmc3  The three properties hold  18 min
+order held at 16                      to depth 40
+cpd_ingest_flow_formal,     abc bmc3  The three properties hold  20 min
+order held at 32                      to depth 27, and depth 28
+                                      did not finish
+cpd_ingest_flow_formal,     abc bmc3  The three properties hold  11 min
+order held at 128                     to depth 40
+cpd_ingest_flow_formal      abc pdr   a_beat_aligned proved, the 40 min
+                                      other two undecided when
+                                      stopped
+=========================== ========= ========================== ==========
+
+From i_rst_n, depth 33 on cpd_ingest_formal covers a start, the lead-in and
+about 10 symbols of 20 slots, with presets, stops and soft resets at any
+cycle, but no payload symbol. On cpd_ingest_flow_formal the slots of a load
+window reach the buffer 4 cycles after the load, so depth 14 covers about 9
+windows of slots (up to 72) and depth 19 about 14 windows (up to 113). That
+is several symbols at M=16 or M=32, but less than one payload symbol at
+M=128. With the order held at 128, depth 40 covers about 35 windows (up to
+282 slots), a whole symbol of 160 slots with the symbols on either side. A
+cover run found no trace within depth 14 in which the buffer holds more than
+16 counts, so the bounded check of a_no_overflow in ``make formal`` stays
+well below the limit of 32.
