@@ -46,6 +46,31 @@ top-macros:
 	  test $$status -eq 0 && grep -q '^TEST PASSED' $(TOP_MACRO_BUILD)/$(TOP_MACRO_CASE)/sim.log
 
 # -----------------------------------------------------------------------------
+# Read-during-write behaviour of the macro models
+# -----------------------------------------------------------------------------
+# RAM_RDW=new makes a register file write through when a read meets a write on
+# one address, and a single-port RAM show the word it writes. RAM_RDW=x returns
+# a fresh random word in both cases. Either option also maps the wrappers onto
+# the macro models, in every Verilator build of the run.
+RAM_RDW            ?=
+RAM_RDW_DEFINE_new := CPD_RAM_RDW_NEW
+RAM_RDW_DEFINE_x   := CPD_RAM_RDW_X
+
+ifneq ($(RAM_RDW),)
+ifeq ($(RAM_RDW_DEFINE_$(RAM_RDW)),)
+$(error RAM_RDW=$(RAM_RDW) is not an option, use new or x)
+endif
+# Several benches are only rebuilt when a source changes, so a run under the
+# option must not share their build folders with the default runs.
+ifeq ($(abspath $(BUILD_DIR)),$(abspath build))
+$(error RAM_RDW=$(RAM_RDW) needs its own build folder, such as BUILD_DIR=build/rdw_$(RAM_RDW))
+endif
+# The bench flags are fixed as each fragment is read, so the option goes on
+# the Verilator command. -y finds the models where a bench does not list them.
+VERILATOR := $(VERILATOR) +define+CPD_RAM_MACROS +define+$(RAM_RDW_DEFINE_$(RAM_RDW)) -y dv/models
+endif
+
+# -----------------------------------------------------------------------------
 # Mutant runs
 # -----------------------------------------------------------------------------
 # The mutant runner sets both, because one failing case is enough to kill a
