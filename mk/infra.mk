@@ -71,6 +71,34 @@ VERILATOR := $(VERILATOR) +define+CPD_RAM_MACROS +define+$(RAM_RDW_DEFINE_$(RAM_
 endif
 
 # -----------------------------------------------------------------------------
+# Decision buffers on write-through register files
+# -----------------------------------------------------------------------------
+# The bench of test-dec with the RAMs on the macro models in the write-through
+# option, one case a rate. The drain merges into words it has just written.
+RDW_BUILD     := $(BUILD_DIR)/infra/rdw
+RDW_DEC_CASES := m16r13_easy m16r12_first m16r23_hard
+
+TESTS += test-dec-rdw-new
+
+.PHONY: test-dec-rdw-new
+
+# Cases are written to a folder of their own, because this fragment's targets
+# run beside those of outer.mk, whose case folder is rewritten by each target.
+test-dec-rdw-new:
+	@rm -rf $(RDW_BUILD)/cases
+	@mkdir -p $(RDW_BUILD)/cases $(RDW_BUILD)/tb_dec
+	@for c in $(RDW_DEC_CASES); do \
+	  $(OUTER_DUMP) standard --out $(RDW_BUILD)/cases --only $$c > /dev/null || exit 1; \
+	done
+	$(VERILATOR) $(OUTER_VFLAGS) $(DEC_COPT) +define+CPD_RAM_MACROS +define+CPD_RAM_RDW_NEW \
+	  --top-module tb_dec --Mdir $(RDW_BUILD)/tb_dec -f dv/models/cpd_fakeram.f $(OUTER_RTL) \
+	  dv/unit/dec/tb_dec.sv -o tb_dec > $(RDW_BUILD)/build.log 2>&1 || { cat $(RDW_BUILD)/build.log; exit 1; }
+	$(SIM_RUN) $(RDW_BUILD)/tb_dec/tb_dec \
+	  +cases=$(subst $(eval) ,$(comma),$(addprefix $(RDW_BUILD)/cases/,$(RDW_DEC_CASES))) \
+	  > $(RDW_BUILD)/tb_dec.log 2>&1; grep -E "^(PASS|FAIL|ERROR|RDW)|%Error" $(RDW_BUILD)/tb_dec.log
+	@grep -q "^PASS" $(RDW_BUILD)/tb_dec.log
+
+# -----------------------------------------------------------------------------
 # Mutant runs
 # -----------------------------------------------------------------------------
 # The mutant runner sets both, because one failing case is enough to kill a
