@@ -65,6 +65,84 @@ cpd_assert_holdoff (``dv/tb/cpd_assert_holdoff.sv``), which holds every
 assertion off until that first edge has passed. Every later cycle is
 checked.
 
+RAM macro models
+----------------
+
+The RAM wrappers cpd_ram_sp and cpd_ram_1r1w place every array of more than
+4,096 bits in the PDK's single-port fakeram macros or its fakeregfile macros
+(one read and one write port). Smaller arrays stay in flops. Simulation uses
+the flop arrays unless ``CPD_RAM_MACROS`` is defined, in which case the
+wrappers tile the behavioural models in ``dv/models`` as synthesis does. The
+macro libraries do not state what a read returns when it meets a write on
+the same address, so the design must not depend on it. A flop array reads
+the old word in that case, and synthesis keeps that behaviour.
+
+The RAM instances are listed in the following table, with the assertions
+that keep a read from meeting a write on one address of a mapped array.
+The inner and drain assertions are held off during a hard or soft reset.
+
+==================================== ===== ======= ==================== =========================
+Instance                             Ports Size    Mapping, MAX_M = 128 Read meets write
+==================================== ===== ======= ==================== =========================
+cpd_cwbuf u_ram (64)                 1     300×128 6 fakeram7_128x64    Never (a_one_user)
+cpd_inner u_window                   1R1W  64×848  38 fakeregfile_32x46 Never (a_wb_clash)
+cpd_inner u_alpha                    1R1W  64×160  8 fakeregfile_32x46  Never (a_alpha_clash)
+cpd_dbuf u_ram (2)                   1R1W  175×64  3 fakeregfile_64x64  Never (a_merge_no_hazard,
+                                                                        a_own_crc, a_own_out)
+cpd_llrmem u_lane (96)               1R1W  175×6   Flops                Not restricted
+cpd_outer_engine u_window_buf (16)   1R1W  64×48   Flops                Not restricted
+cpd_outer_engine u_boundary_buf (16) 1R1W  22×30   Flops                Not restricted
+==================================== ===== ======= ==================== =========================
+
+At MAX_M = 64 each count RAM is 175×128 and maps onto one fakeram_256x128.
+A count RAM is never read and written in one cycle. Its output after a write
+still reaches the output register of cpd_cwbuf_rd, which takes RAM data in
+every cycle, but an engine uses only the data of its own reads. The decision
+buffer drain never reads a word whose merge is still in its pipeline, and
+the CRC pass and the output never read a buffer that the drain writes.
+
+The models take the behaviour that the make variable ``RAM_RDW`` selects,
+as the following table lists. Either option defines ``CPD_RAM_MACROS`` as
+well, so every Verilator build of the run maps its RAMs onto the models,
+and the run needs a build folder of its own (``BUILD_DIR``). Under either
+option every register file prints the number of reads that met a write
+on one address at the end of the run, where that number is not zero.
+
+======= ============================= ===================================
+RAM_RDW Register file, read and write Single-port RAM, output
+        on one address                after a write
+======= ============================= ===================================
+(empty) Old word                      X, under Verilator a random value
+                                      fixed for each instance
+new     New word (write-through)      The word written
+x       Random word, drawn at each    Random word, drawn at each write
+        collision
+======= ============================= ===================================
+
+The runs in the following table were made under both options on the RTL of
+this release, each from the seed that its target draws from its name. No
+register file reported a read that met a write on one address. The RAMs of
+cpd_outer and cpd_llrmem stay in flops, which the options do not change, so
+the bench of test-outer was not run under them. The bench of test-dec holds
+both units as well as cpd_dbuf. test-ram-macros fails under either option at
+its first same-address read and write, as it must, because its reference
+reads the old word. That failure shows that the option reaches the models.
+
+=================== ============== ============
+Target              RAM_RDW=new    RAM_RDW=x
+=================== ============== ============
+test-dec            Pass           Pass
+test-cwbuf          Pass           Pass
+test-cwbuf-64       Pass           Pass
+test-inner          Pass           Pass
+test-top-m16-forced Pass           Pass
+test-ram-macros     Fail           Fail
+=================== ============== ============
+
+The target test-dec-rdw-new, part of make test, runs the bench of test-dec
+in the write-through option with one case a rate (m16r13_easy, m16r12_first
+and m16r23_hard).
+
 Coverage
 --------
 
