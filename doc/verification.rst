@@ -206,6 +206,43 @@ inner, 3 and 4 outer, 5 the start of the final pass, 6 an early-stop
 result) and, because the final pass and a queued result outlast those
 states, from the final-pass flag and the result queue.
 
+Burst starts at a codeword end
+------------------------------
+
+The lastbeat scenarios start a new burst around the window E in which the
+last slot of a codeword completes. The old burst's transmission is cut and
+the next burst placed so that its forced start, or the acquisition preset
+of its preamble, falls in window E−1, E, E+1 or E+2. The old frame runs on
+over the new preamble, so the codeword at the edge ends with preamble
+symbols and fails its CRC, and must still match the model bit for bit.
+test-top-lastbeat-m16-mid-forced (M=16, rate 2/3, codeword 1) and
+-m64-mid-forced (M=64, rate 1/2, codeword 0) cut a codeword ahead of the
+last declared one at all four starts, and -m16-end-forced and
+-m64-end-forced cut the last declared codeword at E, E+1 and E+2.
+test-top-lastbeat-m16-live-cut and -live-kept go through acquisition with a
+new preamble whose preset falls in window E and E+1 of codeword 24 of an
+M=16 burst. It takes 25 codewords, because a preset falls only at the end of
+a 416-window fold epoch, counted from the first payload symbol, and the link
+offsets of 2.0 and 5.8 ppm move E onto one.
+
+The model takes every symbol completed before the start window into the old
+frame, so it decodes the codeword from a start in E+1 on. The RTL discards
+at the start the beats that have not yet left cpd_ingest, as the timing
+chapter says, and keeps the codeword only from a start in E+5 on, at M=16
+and at M=64 alike. The scenarios with a start in E+1 or E+2 are therefore
+listed in dv/known_failures.txt until the specification fixes that edge in
+windows. In -m64-mid-forced the model also drops the burst after the start
+in E+1: the truncated codeword that follows the edge has no beat, yet claims
+its two half-buffers after its own abort and keeps them.
+
+test-top-acq-header-maxm-128 runs the MAX_M = 64 build through acquisition
+with two headers of M=128, one of them with a corrected bit, and then a good
+burst at M=64. It expects two header error records with M code 3,
+CNT_HDR_FAILED at 2 and CNT_HDR_CORRECTED at 0. -payload sends an M=128
+burst with its codeword, which the block must ignore, before a good burst
+at M=16. Both links have no background, as in the live- scenarios, so that
+the records do not depend on when the fold restarts after the header.
+
 Random scenarios
 ----------------
 

@@ -58,7 +58,8 @@ TOP_SCENARIOS += acq-ppm-minus50 acq-ppm-0 acq-ppm-plus50 acq-slip-plus acq-slip
                  acq-truncated-no-gap acq-sync-nb0 acq-long-m16 acq-long-m32 acq-long-m64 \
                  acq-long-m128 noacq-los-rearm
 TOP_SCENARIOS += lastbeat-m16-mid-forced lastbeat-m64-mid-forced lastbeat-m16-end-forced \
-                 lastbeat-m64-end-forced acq-header-maxm-128 acq-header-maxm-128-payload
+                 lastbeat-m64-end-forced acq-header-maxm-128 acq-header-maxm-128-payload \
+                 lastbeat-m16-live-cut lastbeat-m16-live-kept
 
 TESTS += $(addprefix test-top-,$(TOP_SCENARIOS) $(TOP_LONG))
 
