@@ -57,6 +57,8 @@ TOP_SCENARIOS += acq-ppm-minus50 acq-ppm-0 acq-ppm-plus50 acq-slip-plus acq-slip
                  acq-lanes-full acq-truncated-long-gap acq-truncated-short-gap \
                  acq-truncated-no-gap acq-sync-nb0 acq-long-m16 acq-long-m32 acq-long-m64 \
                  acq-long-m128 noacq-los-rearm
+# lastbeat-: a burst start around the end of a codeword; acq-header-maxm-:
+# M=128 headers through acquisition on the MAX_M = 64 build (verification chapter)
 TOP_SCENARIOS += lastbeat-m16-mid-forced lastbeat-m64-mid-forced lastbeat-m16-end-forced \
                  lastbeat-m64-end-forced acq-header-maxm-128 acq-header-maxm-128-payload \
                  lastbeat-m16-live-cut lastbeat-m16-live-kept
