@@ -394,3 +394,17 @@ initial state, the cover points and the acquisition watch set.
        check showed the new module equal to the old one for every input at
        W = 10 and 12.
      - test-inner, test-inner-max64, test-outer, test-dec
+   * - 32
+     - A new burst start discards the old frame's slots still inside
+       cpd_ingest, which are those of the 4 windows before the window it
+       loads. No document gave that number, and the model took every symbol
+       completed before the start window into the old frame. A start 1 to 4
+       windows after a codeword's last slot truncated that codeword where
+       the model decoded it, and forced bursts with a gap under 5 windows
+       lost the last codeword of the burst before them.
+     - Moderate
+     - The Slot Assignment chapter and the interface state the discard of
+       windows W − 4 to W − 1 and the 5-window gap that forced bursts need.
+       The model applies the same rule. The RTL is unchanged.
+     - test-top-lastbeat-m16-mid-forced, -m64-mid-forced, -m16-end-forced,
+       -m64-end-forced, -m16-live-cut, -m16-live-kept

@@ -13,7 +13,9 @@ early-late loop.
 
 This chapter fixes every rule in integer arithmetic. A model that applies
 them to the event stream reproduces every slot count, timing sum, beat and
-loop state without modelling pipeline latency.
+loop state without modelling pipeline latency. The one place where the
+pipeline shows is the discard of the old frame's last windows at a new
+start (End of a frame).
 
 Events and windows
 ------------------
@@ -143,8 +145,9 @@ When the start fires, the NCO takes Φ = P for window S, the step R, I = 0
 and no pending correction, and o_frame_start is asserted. The position P
 lies in a lead-in symbol of 20 slots that produces no beats, and header
 symbol 0 begins where the NCO reaches 20 slots in it. Its first slot begins
-(20 − P)·16 ticks after tick 0 of window S at nominal rate. Beats of an
-earlier frame that have not left cpd_ingest are discarded at the start.
+(20 − P)·16 ticks after tick 0 of window S at nominal rate. Slots of an
+earlier frame that are still in cpd_ingest are discarded at the start (End
+of a frame).
 
 Acquisition preset
 ^^^^^^^^^^^^^^^^^^
@@ -181,6 +184,16 @@ A frame ends in one of the following ways.
 
 After the end, o_field is Field None and no beat is emitted until the next
 start.
+
+A new start that loads the NCO for window W (S for a forced start, T for a
+preset) discards the data slots of the old frame that complete in windows
+W − 4 to W − 1, because they are still inside cpd_ingest. A symbol of the
+old frame whose last data slot completes in one of these windows never
+reaches cpd_cwbuf, so the codeword it belongs to is incomplete and is
+truncated. Only symbols whose last data slot completes in window W − 5 or
+earlier belong to the old frame. Forced bursts must therefore start at least
+5 windows (40 slots) after the last slot of the burst before them, to avoid
+losing its last codeword.
 
 When a new start ends a frame, the last beat of that frame can still leave
 cpd_ingest in the cycle after the start loads the NCO. That is the cycle in
