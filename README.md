@@ -143,9 +143,9 @@ Accuracy figures are 10·log10(ns) at nb = 0.05 per slot.
 | Setup and hold slack of the joined cpd_top at 3.0 ns, slow corner, before placement | no negative slack | +860 ps setup, +32.6 ps hold, on the RTL before design review rows 25 to 31 | `make synth-top` |
 | Unit layouts at 3.0 ns, both corners | no negative slack, every net routed, no DRC | 9 layouts clean, the count-buffer bank −8.1 ps hold at the fast corner, 3 not finished | `make pnr`, `make pnr-report` |
 
-The acquisition and tracking figures were not rerun after this release's
-fixes to cpd_track and cpd_ctl. Their CI subsets (`test-acq-accept-subset`,
-`test-track-accept-subset`, `test-track-accept-m128`) pass.
+The tracking figures were measured on the release RTL. The acquisition
+figures were not rerun after this release's fixes to cpd_track and
+cpd_ctl. Its CI subset (`test-acq-accept-subset`) passes.
 
 The FER run uses up to 600 codewords a point on a 0.1 dB grid and a
 maximum-likelihood fit of the waterfall (`dv/model/fer.py`). It was not
@@ -174,7 +174,7 @@ verification chapter lists the test that hits each.
 | track | 100.0% | 99.2% |
 | Design | 98.5% | 98.7% |
 
-`make formal` runs the proofs below. Every proof passes.
+`make formal` runs the proofs and bounded checks below. Every one passes.
 
 | Proof | What it shows | Mode | Depth |
 |---|---|---|---|
@@ -185,6 +185,8 @@ verification chapter lists the test that hits each.
 | dbuf-own | The decision buffer written is never the one read | induction | k = 4 |
 | pi-n60, pi-n120 | Interleaver permutation at N = 60 and 120 | bounded | 40 |
 | inner-alpha | Mutant row 7 equivalent to the design (see known issues) | induction | k = 14 |
+| ingest-slots | Four cpd_ingest slot assertions and a_beat_aligned, with cpd_track and a free loop stand-in | induction | k = 3 |
+| ingest-pack | Beat packer buffer bound and guard order in cpd_ingest_pack | bounded | 14 |
 
 `make mutants` runs every row of the mutant table, each a deliberate test
 bug applied to a copy of the tree, against its unit's tests. The final
@@ -382,9 +384,16 @@ its specified operating range.
 - The tracking target is missed in 2 of 220 runs of `make track-acceptance`,
   after two attempts at the loop: stress128 at seed 6 gives 0.041 slot (a
   stress case at 2,000 ppm/s, where the integral gain at M=128 leaves a lag
-  of about 0.027 slot), and shortacq16 at seed 4 gives 0.039 slot (the loop
-  moves by about 0.13 slot within 80 symbols of the preset, for a cause not
-  found). These are the best figures.
+  of about 0.027 slot), and shortacq16 at seed 4 gives 0.039 slot. In both
+  runs every loop update, NCO position and slot sum of the RTL matches the
+  loop equations of the Slot Assignment and Tracking chapter, which the
+  acceptance run now recomputes in every run. At seed 4 the first Sync
+  symbols after a close preset carry early photons, and at the Preset
+  stage's widest shifts (kp 6, ki 5) the loop follows them to 0.13 slot
+  within 80 symbols. The integral term turns the remaining offset into a
+  rate error of about 5 ppm, which the final gains remove only over
+  thousands of symbols. Removing either miss needs a change to the
+  specified loop. These are the best figures.
 - The gate-level checks of the whole design have not run. The joined
   cpd_top netlist of `make synth-top` was removed with its build folder
   before `make netlist-xcheck-top` and `make netlist-test-top` could read
@@ -407,10 +416,14 @@ its specified operating range.
   in cpd_inner into cpd_llrmem, and the shared window and alpha RAMs of
   cpd_inner, whose data fans out to all 16 engines. A register on any of
   them moves the schedules.
-- The real register-file macros' read-during-write behaviour is not known.
-  The models read the old data. The inner RAMs assert that a read and a
-  write never meet. cpd_dbuf's read-modify-write merge has not been
-  checked against a write-through macro.
+- The real macros' read-during-write behaviour is not known. No mapped RAM
+  is read and written on one address in a cycle, which the inner RAMs and
+  cpd_dbuf assert, and `test-dec`, `test-cwbuf`, `test-cwbuf-64`,
+  `test-inner` and `test-top-m16-forced` pass with the macro models in
+  their write-through and random options (`RAM_RDW=new` and `RAM_RDW=x`).
+  `test-dec-rdw-new` keeps the decision buffers under write-through in
+  `make test`. Collisions during a reset are not checked by the
+  assertions.
 - The watch set of `make acq-acceptance` is one fixed run a case, and its
   M=32, ns=12 cases never carry an event past a window's open slot. That
   path is tested only by `test-ingest-carry_sat` and `test-ingest-watch`.
@@ -446,7 +459,14 @@ its specified operating range.
 - One acquisition unit run of the watch set at M=32, ns=12, nb=0.05 was
   seen to stop on a cpd_ingest assertion during development of the sync
   threshold change. It did not come back in 294 runs of that case and its
-  neighbours, and its cause is not known. A failed acceptance run now
+  neighbours, and its cause is not known. `make formal` now proves four of
+  the cpd_ingest assertions by induction (`ingest-slots`), with a stand-in
+  for the tracking loop whose steps are assumed to stay within the loop
+  filter limits, which nothing checks on the real loop. `a_no_overflow` and
+  `a_guard_once` of the beat packer are checked only to depth 14
+  (`ingest-pack`), which never fills the buffer past 16 of its 32 counts,
+  and to depths of 19 to 40 outside CI. The stop was therefore on one of
+  those two or outside the proved conditions. A failed acceptance run now
   prints the simulator's error lines.
 - A new burst whose signal is below about 0.4 times that of the current
   burst can be missed by the new-preamble watch, and then ends the current
@@ -464,8 +484,7 @@ its specified operating range.
   cells.
 - The count buffers map onto 384 fakeram7_128x64 tiles, under a cap of 8
   macros an array. Two fakeram_256x128 an array would give 128 macros at
-  about 30% more macro area. Read data of a mapped single-port RAM after a
-  write is undefined in the macro model. No consumer relies on it.
+  about 30% more macro area.
 - User data equal to the scrambling sequence would still produce a long run
   of one PPM symbol in the payload.
 - The cover points are written out both in the top-level testbench and in
