@@ -6,14 +6,17 @@ MODEL_DIR   := dv/model
 MODEL_BUILD := $(BUILD_DIR)/model
 MODEL_TEST  := cd $(MODEL_DIR) && PYTHONDONTWRITEBYTECODE=1 PYTHONPATH=. $(PYTHON)
 
-TESTS += test-model-code test-model-llr test-model-siso test-model-decode test-model-dump
+TESTS += test-model-code test-model-llr test-model-siso test-model-decode test-model-dump \
+         test-model-forced
 
-.PHONY: test-model test-model-code test-model-llr test-model-siso test-model-decode test-model-dump model-cases
+.PHONY: test-model test-model-code test-model-llr test-model-siso test-model-decode test-model-dump \
+        test-model-forced model-cases
 
 # -----------------------------------------------------------------------------
 # Self-tests
 # -----------------------------------------------------------------------------
-test-model: test-model-code test-model-llr test-model-siso test-model-decode test-model-dump
+test-model: test-model-code test-model-llr test-model-siso test-model-decode test-model-dump \
+            test-model-forced
 
 test-model-code:
 	$(MODEL_TEST) tests/test_code.py
@@ -29,6 +32,9 @@ test-model-decode:
 
 test-model-dump:
 	$(MODEL_TEST) tests/test_dump.py
+
+test-model-forced:
+	$(MODEL_TEST) tests/test_forced_mode.py
 
 # -----------------------------------------------------------------------------
 # Standard SISO unit-test cases

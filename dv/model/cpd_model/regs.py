@@ -84,6 +84,38 @@ def version(en_acq, max_m):
 
 
 # -----------------------------------------------------------------------------
+# Forced mode
+# -----------------------------------------------------------------------------
+def fm_mode_word(m_code, rate_code, count):
+    return (m_code & 3) | ((rate_code & 3) << 2) | (((count - 1) & 0x7F) << 4)
+
+
+def fm_mode_fields(word):
+    """(m_code, rate_code, count) of an FM_MODE value."""
+    return word & 3, (word >> 2) & 3, ((word >> 4) & 0x7F) + 1
+
+
+def fm_mode_refused(word, max_m):
+    return (word >> 2) & 3 == 3 or code.m_of(word & 3) > max_m
+
+
+def fm_mode_writes(requests, max_m, value=FM_MODE_RESET):
+    """Responses to a run of FM_MODE writes, and the value left at the end.
+
+    requests holds (m_code, rate_code, count) of each write. A refused write
+    gets SLVERR and leaves the register as it was.
+    """
+    writes = []
+    for m_code, rate_code, count in requests:
+        word = fm_mode_word(m_code, rate_code, count)
+        refused = fm_mode_refused(word, max_m)
+        writes.append((word, SLVERR if refused else OKAY))
+        if not refused:
+            value = word
+    return writes, value
+
+
+# -----------------------------------------------------------------------------
 # Command helpers
 # -----------------------------------------------------------------------------
 def rd(addr, value, mask=0xFFFFFFFF, resp=OKAY):

@@ -376,8 +376,9 @@ class Scenario:
         if self.ready != 1000:
             cmds.append(f"ready {self.ready}")
         actions.sort(key=lambda a: a["cycle"])
-        fm_first = self.forced_mode_of(specs[0])
-        cmds.append(f"wr {REG_CTRL:03x} {self.ctrl_value(fm_first is not None):08x} 0")
+        plan = self.forced_plan(specs)
+        self.fm_enabled = plan[0] is not None
+        cmds.append(f"wr {REG_CTRL:03x} {self.ctrl_value(self.fm_enabled):08x} 0")
         previous = None
         for index, (spec, (start, rate, phase)) in enumerate(zip(specs, starts)):
             when = first_arm if previous is None else previous + 400
@@ -391,12 +392,15 @@ class Scenario:
             while actions and actions[0]["cycle"] <= when:
                 cmds += self.action_commands(actions.pop(0), spec)
             cmds += [f"# burst {index}", f"at {when}"]
-            fm = self.forced_mode_of(spec)
-            if fm is not None:
-                mode = fm[0] | (fm[1] << 2) | ((fm[2] - 1) << 4)
-                cmds.append(f"wr {REG_FM_MODE:03x} {mode:08x} 0")
-            if index > 0 and (fm is None) != (self.forced_mode_of(specs[index - 1]) is None):
-                cmds.append(f"wr {REG_CTRL:03x} {self.ctrl_value(fm is not None):08x} 0")
+            if plan[index] is not None:
+                for word, resp in plan[index][0]:
+                    cmds.append(f"wr {REG_FM_MODE:03x} {word:08x} {resp}")
+                    if resp != regs.OKAY:
+                        cmds += [f"rd {REG_ERROR:03x} 00000001 00000001 0",
+                                 f"wr {REG_ERROR:03x} 00000001 0"]
+            if (plan[index] is not None) != self.fm_enabled:
+                self.fm_enabled = plan[index] is not None
+                cmds.append(f"wr {REG_CTRL:03x} {self.ctrl_value(self.fm_enabled):08x} 0")
             cmds += [f"wr {REG_FT_RATE:03x} {rate:08x} 0", f"wr {REG_FT_PHASE:03x} {phase:08x} 0",
                      f"wr {REG_FT_START:03x} {start & 0xFFFFFFFF:08x} 0",
                      f"wr {REG_FT_ARM:03x} 00000001 0"]
@@ -451,7 +455,7 @@ class Scenario:
             if "after_beats" in action:
                 cmds += [f"wait_beats {action['after_beats']} 200000", "hold 1"]
             cmds += [f"at {action['cycle'] - 1}",
-                     f"wr {REG_CTRL:03x} {self.ctrl_value(False) | CTRL_SRST:08x} 0",
+                     f"wr {REG_CTRL:03x} {self.ctrl_value(self.fm_enabled) | CTRL_SRST:08x} 0",
                      "wait 15",
                      f"{action.get('read', 'rd')} {REG_STATUS:03x} 00000000 00000020 0",
                      f"rd {REG_CTRL:03x} 00000000 00000002 0",
@@ -479,6 +483,27 @@ class Scenario:
         if spec.forced_mode is not None:
             return spec.forced_mode
         return self.forced_mode
+
+    def forced_plan(self, specs):
+        """FM_MODE writes of every burst of an epoch, and the mode it runs in.
+
+        Each entry is None for a burst that takes its mode from the header,
+        or the list of (value, response) of its writes and the mode that
+        FM_MODE holds after them. A burst may carry one request or a list of
+        requests written in order. The register starts from its reset value
+        at every i_rst_n.
+        """
+        value = regs.FM_MODE_RESET
+        plan = []
+        for spec in specs:
+            request = self.forced_mode_of(spec)
+            if request is None:
+                plan.append(None)
+                continue
+            requests = request if isinstance(request[0], (list, tuple)) else [request]
+            writes, value = regs.fm_mode_writes(requests, self.max_m, value)
+            plan.append((writes, regs.fm_mode_fields(value)))
+        return plan
 
     def version(self):
         return (1 << 8) | (self.en_acq << 16) | (self.max_m << 24)
@@ -742,6 +767,7 @@ class Controller:
         self.burst_nums = {}
         self.headers = {}
         self.event_records = {}
+        self.forced = scenario.forced_plan(specs)
 
     def begin(self, burst):
         self.burst = burst
@@ -754,12 +780,9 @@ class Controller:
         self.headers[self.burst] = result
         self.burst_nums[self.burst] = self.next_num
         self.next_num += 1
-        forced = self.scenario.forced_mode_of(self.specs[self.burst])
+        forced = self.forced[self.burst]
         if forced is not None:
-            m_code, rate_code, count = forced
-            if rate_code == 3 or code.m_of(m_code) > self.scenario.max_m:
-                return None
-            return (m_code, rate_code, count)
+            return forced[1]
         if not result.ok:
             return None
         return (result.m_code, result.rate_code, result.count)
