@@ -358,11 +358,10 @@ def counter_values(scenario, epoch, stats):
     bad = stats.get("bad_windows")
     bad = np.zeros(cycles.size, dtype=bool) if bad is None else np.asarray(bad, dtype=bool)
     quiet = np.ones(cycles.size, dtype=bool)
-    reset = scenario.soft_reset(epoch)
-    if reset is not None:
-        # events in the 16 cycles of the pulse are neither counted nor assigned
+    # events in the 16 cycles of a pulse are neither counted nor assigned
+    for reset in scenario.soft_resets(epoch):
         first = reset["cycle"]
-        quiet = (cycles < first) | (cycles >= first + SRST_CYCLES)
+        quiet &= (cycles < first) | (cycles >= first + SRST_CYCLES)
     values["EVENTS"] = int(np.count_nonzero(quiet))
     values["WIN_ERRORS"] = int(np.count_nonzero(quiet & bad))
 

@@ -105,7 +105,9 @@ class Scenario:
         self.lead_cycles = case.get("lead_cycles", 400)
         self.tail_slots = case.get("tail_slots", 2048)
         self.early_stop = bool(case.get("early_stop", False))
-        self.iter_max = case.get("iter_max", 8)
+        # CTRL.ITER_MAX stores 1 for a write of 0 and 8 for 9 to 15
+        self.iter_field = case.get("iter_max", 8)
+        self.iter_max = min(max(self.iter_field, 1), 8)
         self.ready = case.get("ready_permille", 1000)
         self.holds = case.get("holds", [])
         self.loop = rx.LoopSettings(**case.get("loop", {}))
@@ -270,15 +272,17 @@ class Scenario:
             self.epoch_holds.append((low, high))
 
         # receive model, with the frames cut by the next start or a soft reset
-        reset = self.soft_reset(epoch)
+        resets = self.soft_resets(epoch)
         controller = Controller(self, specs)
         runner = rx.FrameRunner(events, self.loop, controller)
         frames = []
         for index, (start, rate, phase) in enumerate(starts):
             limit = starts[index + 1][0] if index + 1 < len(starts) else stream.total_cycles
             reason = rx.STOP_START if index + 1 < len(starts) else rx.STOP_DATA_END
-            if reset is not None and start < reset["cycle"] < limit:
-                limit, reason = reset["cycle"], rx.STOP_SRST
+            for reset in resets:
+                if start < reset["cycle"] < limit:
+                    limit, reason = reset["cycle"], rx.STOP_SRST
+                    break
             controller.begin(index)
             frame = runner.run(start, rate, phase, limit, reason)
             frames.append(frame)
@@ -312,10 +316,14 @@ class Scenario:
         return None
 
     def soft_reset(self, epoch):
-        for action in self.actions:
-            if action.get("op") == "soft_reset" and action.get("epoch", 0) == epoch:
-                return action
-        return None
+        resets = self.soft_resets(epoch)
+        return resets[0] if resets else None
+
+    def soft_resets(self, epoch):
+        """Soft resets of an epoch in time order."""
+        return sorted((a for a in self.actions
+                       if a.get("op") == "soft_reset" and a.get("epoch", 0) == epoch),
+                      key=lambda a: a["cycle"])
 
     def add_dense(self, stream, epoch):
         """Add one event in every cycle of the given ranges."""
@@ -346,7 +354,7 @@ class Scenario:
     # Host commands
     # -------------------------------------------------------------------------
     def ctrl_value(self, fm_en):
-        value = CTRL_ENABLE | CTRL_FT_EN | (self.iter_max << 8)
+        value = CTRL_ENABLE | CTRL_FT_EN | (self.iter_field << 8)
         if fm_en:
             value |= CTRL_FM_EN
         if self.early_stop:
@@ -384,10 +392,9 @@ class Scenario:
             when = first_arm if previous is None else previous + 400
             if spec.arm_lead:
                 when = start - spec.arm_lead
-            reset = self.soft_reset(epoch)
-            if reset is not None and start > reset["cycle"] and previous is not None \
-                    and previous < reset["cycle"]:
-                when = reset["cycle"] + 400
+            for reset in self.soft_resets(epoch):
+                if previous is not None and previous < reset["cycle"] < start:
+                    when = reset["cycle"] + 400
             assert when + 40 < start, "no time to arm burst %d" % index
             while actions and actions[0]["cycle"] <= when:
                 cmds += self.action_commands(actions.pop(0), spec)
@@ -465,6 +472,11 @@ class Scenario:
             return [f"at {action['cycle']}", f"wait_beats {action['beats']} 200000", "hold 1"]
         if op == "hard_reset":
             return ["# hard reset in mid-traffic", f"at {action['cycle']}"]
+        if op == "enable":
+            value = self.ctrl_value(self.fm_enabled)
+            if not action["value"]:
+                value &= ~CTRL_ENABLE
+            return [f"at {action['cycle']}", f"wr {REG_CTRL:03x} {value:08x} 0"]
         if op == "read":
             return [f"at {action['cycle']}",
                     f"rd {action['addr']:03x} {action['value']:08x} {action['mask']:08x}"
@@ -570,45 +582,54 @@ class Scenario:
             return 1
 
         holds = self.epoch_holds
-        reset = self.soft_reset(epoch)
-        if reset is None:
+        resets = self.soft_resets(epoch)
+        if not resets:
             flow = buffers.simulate(codewords, events, self.max_m, self.ready / 1000.0, holds,
                                     beats_of)
             order = flow.order
         else:
-            # Of the records queued before the soft reset, only those whose
+            # Of the records queued before a soft reset, only those whose
             # status beat has left by then are finished. A codeword still
             # decoding or waiting is discarded and counted, and the partial
             # codeword that the reset cuts is discarded with no record.
-            cut = reset["cycle"]
-            early = [cw for cw in codewords if cw.end < cut and cw.complete]
-            late = [cw for cw in codewords if cw.start > cut]
+            cuts = [reset["cycle"] for reset in resets]
             for cw in codewords:
-                if cw not in early and cw not in late:
+                if not all((cw.end < cut and cw.complete) or cw.start > cut for cut in cuts):
                     cw.complete = False
-            flow = buffers.simulate(codewords, [e for e in events if e[0] < cut or
-                                                e[0] > cut + SRST_CYCLES],
-                                    self.max_m, self.ready / 1000.0, holds, beats_of)
-            before = [k for k in flow.order if self.key_cycle(k, codewords, events) < cut]
-            after = [k for k in flow.order if self.key_cycle(k, codewords, events) > cut]
-            beats = 0
+            kept_events = [e for e in events
+                           if all(e[0] < cut or e[0] > cut + SRST_CYCLES for cut in cuts)]
+            flow = buffers.simulate(codewords, kept_events, self.max_m, self.ready / 1000.0,
+                                    holds, beats_of)
+            keyed = [(self.key_cycle(k, codewords, events), k) for k in flow.order]
             order = []
-            if reset.get("hold_previous"):
-                order = self.hold_previous(reset, before, flow, codewords, beats_of)
-            else:
-                for key in before:
-                    # Without a hold, a record that has not started on the
-                    # port by the reset is discarded with every later one.
-                    if "after_beats" not in reset and flow.began.get(key, cut) >= cut:
-                        break
-                    order.append(key)
-                    beats += beats_of(key)
-                    if "after_beats" in reset and beats >= reset["after_beats"]:
-                        break
-            discarded = sum(1 for k in before if k[0] == "cw" and k not in order)
+            discarded = 0
+            low = None
+            for reset, cut in zip(resets, cuts):
+                before = [k for c, k in keyed if c < cut and (low is None or c > low)]
+                if low is not None:
+                    self.srst_margin = min(self.srst_margin,
+                                           self.settled_margin(codewords, low, cut))
+                kept = []
+                beats = 0
+                if reset.get("hold_previous"):
+                    base = sum(beats_of(k) for k in order)
+                    kept = self.hold_previous(reset, before, flow, codewords, beats_of, base)
+                else:
+                    for key in before:
+                        # Without a hold, a record that has not started on the
+                        # port by the reset is discarded with every later one.
+                        if "after_beats" not in reset and flow.began.get(key, cut) >= cut:
+                            break
+                        kept.append(key)
+                        beats += beats_of(key)
+                        if "after_beats" in reset and beats >= reset["after_beats"]:
+                            break
+                discarded += sum(1 for k in before if k[0] == "cw" and k not in kept)
+                order += kept
+                low = cut
             self.discarded[epoch] = discarded
             self.log.append(f"epoch {epoch}: soft reset discards {discarded} accepted codewords")
-            order += after
+            order += [k for c, k in keyed if c > cuts[-1]]
         self.drop_margin = min(self.drop_margin, flow.margin)
         self.log.append(f"epoch {epoch}: drop margin {flow.margin} cycles,"
                         f" {len(flow.dropped)} codewords dropped")
@@ -692,7 +713,22 @@ class Scenario:
         }
         return out, truth, stats
 
-    def hold_previous(self, reset, before, flow, codewords, beats_of):
+    def settled_margin(self, codewords, low, cut):
+        """Cycles from the end of the flow model's work on the codewords
+        before one soft reset to the first codeword accepted after it.
+
+        The flow model lets the codewords that a soft reset discards run to
+        the end, where the block drops them at once. Records between two
+        soft resets are timed right only when that work is over before the
+        first of them arrives.
+        """
+        first = [cw.end for cw in codewords if cw.complete and low < cw.start and cw.end < cut]
+        if not first:
+            return 1 << 40
+        ends = [max(cw.result_at, cw.out_end) for cw in codewords if cw.end < low]
+        return min(first) - max(ends + [low + SRST_CYCLES])
+
+    def hold_previous(self, reset, before, flow, codewords, beats_of, base=0):
         """Records that leave when a soft reset follows a codeword's last slot.
 
         The reset comes while the last codeword accepted before it is still
@@ -709,7 +745,7 @@ class Scenario:
         if kept:
             target = kept[-1]
             inside = beats_of(target) // 2 if target[0] == "cw" else beats_of(target)
-            reset["after_beats"] = sum(beats_of(k) for k in kept[:-1]) + inside
+            reset["after_beats"] = base + sum(beats_of(k) for k in kept[:-1]) + inside
             held = flow.began.get(target, cut) + inside / max(self.ready / 1000.0, 1e-3)
             self.srst_margin = min(self.srst_margin, int(cut - held))
         if words:
