@@ -285,10 +285,50 @@ Late arm            FT_ARM written between 800 cycles after the previous start
                     burst before or in the gap (25%, not with a soft reset)
 =================== ============================================================
 
+The third draw (``--draw 3``, targets test-top-rand3-N) adds the items
+below to the case of the second draw, from a stream of its own, so the
+cases of the first two draws are unchanged. Its case is named rand3-N.
+
+=================== ============================================================
+Item                Draw
+=================== ============================================================
+Long burst          5 to 8 codewords in one whole burst at M = 16 or 32, within
+                    150,000 cycles on air (35%)
+Header              Three flipped bits in the header of a whole burst that
+                    another burst follows (35%). The decoder takes them for a
+                    single error at a fourth position, so the burst runs in
+                    another mode or ends with a header error, as the model
+                    finds from the header it receives.
+Refused forced mode An FM_MODE write of M = 128 on the MAX_M = 64 build, or of
+                    rate code 3, which must return SLVERR and set
+                    ERROR.FM_REFUSED (60% on the MAX_M = 64 build, 20% on the
+                    others). The burst is sent in the mode that FM_MODE keeps,
+                    which is written just before the refused write where an
+                    earlier burst left another value.
+Soft resets         Two soft resets in different bursts, at least 25,000 cycles
+                    apart, each placed as in the first draw. A case whose
+                    first draw has one soft reset gets a second where one fits,
+                    and 30% of the others get two, which removes their holds,
+                    tready changes, counter clear and early stopping.
+Hard reset          i_rst_n from half a codeword before the end of a codeword
+                    of the burst before the last to 6,000 cycles after it
+                    (35%). The last burst follows after the reset, and the
+                    records before the reset may be cut at any beat.
+ENABLE              Cleared and set again in the gap before a burst, at least
+                    600 cycles before its start (40% of the gaps in half of
+                    the cases)
+ITER_MAX            Written as 0 or 9 to 15 and read back as 1 or 8 (35%, only
+                    9 to 15 with soft resets)
+=================== ============================================================
+
 The model times the decoder and the output only roughly. A draw whose drop
 outcome lies within 1,500 cycles of that timing, or whose held record may
 not have started 800 cycles before the reset, is drawn again with the next
-attempt number, up to 8 times. The seed fails when no attempt is usable.
+attempt number, up to 8 times. With two soft resets in one epoch the flow
+model still decodes and sends the codewords that the first reset discards,
+so the draw is also made again when that work ends less than 800 cycles
+before the first codeword accepted after the reset. The seed fails when no
+attempt is usable.
 
 CI runs test-top-rand-9, -12, -18 and -19 and test-top-rand2-132 and -231
 on the default build. The two second-draw seeds reach states that the four
@@ -303,8 +343,9 @@ of 7 and 9.
 ``make top-random`` runs the seeds in RAND_SEEDS (1 to 20 by default) on the
 build RAND_BUILD with the draw RAND_DRAW, RAND_JOBS at a time, and writes
 one line per seed with its result and wall time to
-``build/top/rand-summary.txt`` (``rand2-summary.txt`` for the second draw,
-with ``-max_m_64`` or ``-no_acq`` added for another build).
+``build/top/rand-summary.txt`` (``rand2-summary.txt`` or
+``rand3-summary.txt`` for the second or third draw, with ``-max_m_64`` or
+``-no_acq`` added for another build).
 
 The seeds below were run on the default build with the model and tests of
 this revision, three at a time on a shared 8-core machine with a load

@@ -174,12 +174,15 @@ $(foreach name,$(TOP_LIVE_SCENARIOS),$(eval $(call top_scenario,$(name))))
 # target runs, expands it with the model and leaves the drawn case in
 # case.json of its folder. test-top-rand-N runs the first draw of seed N and
 # test-top-rand2-N the second draw, which adds further items to the same
-# case. CI runs the seeds below on the default build.
+# case. test-top-rand3-N runs the third draw, which adds resets, ENABLE and
+# ITER_MAX writes, refused FM_MODE writes, headers with three bit errors and
+# longer bursts to the second. CI runs the seeds below on the default build.
 # make top-random runs a longer list outside CI, for example
 # make top-random RAND_SEEDS="21 22 23" RAND_JOBS=2. RAND_DRAW picks the draw
 # and RAND_BUILD another shipped build, whose folders then carry its name.
 TOP_RAND_SEEDS  := 9 12 18 19
 TOP_RAND2_SEEDS := 132 231
+TOP_RAND3_SEEDS :=
 RAND_SEEDS      ?= 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19 20
 RAND_JOBS       ?= 1
 RAND_BUILD      ?= default
@@ -188,10 +191,12 @@ TOP_RAND_MODEL  := PYTHONPATH=dv/model OMP_NUM_THREADS=1 $(PYTHON) -m cpd_model.
 RAND_PREFIX     := $(if $(filter 1,$(RAND_DRAW)),rand,rand$(RAND_DRAW))
 RAND_SUFFIX     := $(if $(filter default,$(RAND_BUILD)),,-$(RAND_BUILD))
 
-TESTS += $(addprefix test-top-rand-,$(TOP_RAND_SEEDS)) $(addprefix test-top-rand2-,$(TOP_RAND2_SEEDS))
+TESTS += $(addprefix test-top-rand-,$(TOP_RAND_SEEDS)) $(addprefix test-top-rand2-,$(TOP_RAND2_SEEDS)) \
+         $(addprefix test-top-rand3-,$(TOP_RAND3_SEEDS))
 
 RAND_TARGETS := $(addprefix test-top-rand-,$(sort $(TOP_RAND_SEEDS) $(RAND_SEEDS))) \
-                $(addprefix test-top-rand2-,$(sort $(TOP_RAND2_SEEDS) $(RAND_SEEDS)))
+                $(addprefix test-top-rand2-,$(sort $(TOP_RAND2_SEEDS) $(RAND_SEEDS))) \
+                $(addprefix test-top-rand3-,$(sort $(TOP_RAND3_SEEDS) $(RAND_SEEDS)))
 
 .PHONY: top-random $(RAND_TARGETS)
 
@@ -210,6 +215,7 @@ endef
 
 $(foreach seed,$(sort $(TOP_RAND_SEEDS) $(RAND_SEEDS)),$(eval $(call top_random,rand,1,$(seed))))
 $(foreach seed,$(sort $(TOP_RAND2_SEEDS) $(RAND_SEEDS)),$(eval $(call top_random,rand2,2,$(seed))))
+$(foreach seed,$(sort $(TOP_RAND3_SEEDS) $(RAND_SEEDS)),$(eval $(call top_random,rand3,3,$(seed))))
 
 # The simulator is built once before the seeds start, and every seed runs to
 # the end so that the summary lists each one with its time in seconds.

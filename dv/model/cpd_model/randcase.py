@@ -31,13 +31,22 @@ DROP_MARGIN  = 1500
 SRST_MARGIN  = 800
 ATTEMPTS     = 8
 
-# Second draw. Its items are drawn from a stream of their own after the
-# first draw is complete, so that a seed's first-draw case never changes.
-DRAWS        = (1, 2)
+# Second and third draws. Their items are drawn from streams of their own
+# after the draw before is complete, so that a seed's earlier cases never
+# change.
+DRAWS        = (1, 2, 3)
 LONG_COUNT   = (9, 128)
 SHORT_GAP    = (1, 255)
 ARM_LEAD     = 100
 ARM_CLEAR    = 800
+
+# Third draw
+LONG_AIR     = 150000
+LONG_BURST   = (5, 8)
+ITER_FIELDS  = (0, 9, 10, 11, 12, 13, 14, 15)
+ENABLE_CLEAR = 600
+RESET_APART  = 25000
+HARD_AFTER   = (-0.5, 6000)
 
 
 def cw_cycles(m_code):
@@ -295,6 +304,266 @@ def widen(rng, case, bursts, busy):
 
 
 # -----------------------------------------------------------------------------
+# Third draw
+# -----------------------------------------------------------------------------
+def referenced(case):
+    """Bursts that an action or a dense run is placed against."""
+    items = case.get("actions", []) + case.get("dense_cycles", [])
+    return {item[key][0] for item in items for key in ("after_cw", "from_cw") if key in item}
+
+
+def lengthen(rng, bursts):
+    """One normal burst at M=16 or 32 carries 5 to 8 codewords."""
+    firsts, end = timeline(bursts)
+    candidates = [i for i, spec in enumerate(bursts)
+                  if spec["kind"] == "normal" and spec["m_code"] <= 1]
+    if not candidates:
+        return
+    spec = bursts[rng.choice(candidates)]
+    room = (LONG_AIR - end) // cw_cycles(spec["m_code"]) + spec["codewords"]
+    if room < LONG_BURST[0]:
+        return
+    spec["codewords"] = rng.randint(LONG_BURST[0], min(LONG_BURST[1], room))
+    if spec.get("forced_mode"):
+        spec["forced_mode"][2] = spec["codewords"]
+
+
+def triple_error(rng, case, bursts):
+    """A header with three flipped bits on a burst that has a burst after it.
+
+    Extended Hamming decoding takes three errors for one at another
+    position, so the header decodes to a different mode or to one in error.
+    The receive model decides which from the header it sums.
+    """
+    taken = referenced(case)
+    candidates = [i for i, spec in enumerate(bursts[:-1])
+                  if spec["kind"] == "normal" and i not in taken and not spec.get("forced_mode")]
+    if not candidates:
+        return
+    spec = bursts[rng.choice(candidates)]
+    spec["header_flip"] = sorted(rng.sample(range(code.HEADER_BITS), 3))
+    case.pop("latency_bounds", None)
+
+
+def refused_mode(rng, build, bursts):
+    """An FM_MODE write that is refused, so the burst runs in the old value.
+
+    A write of M=128 is refused by the MAX_M = 64 build and one of rate code
+    3 by every build. The burst is sent in the mode the register holds, which
+    is written just before where it differs from the value left by earlier
+    bursts.
+    """
+    _, max_m = top.BUILDS[build]
+    held = (0, 2, 1)
+    candidates = []
+    for index, spec in enumerate(bursts):
+        if spec["kind"] == "normal":
+            candidates.append((index, held))
+        forced = spec.get("forced_mode")
+        if forced and forced[1] != 3 and code.m_of(forced[0]) <= max_m:
+            held = tuple(forced)
+    candidates = [(i, h) for i, h in candidates if len(bursts[i].get("header_flip", [])) != 3]
+    if not candidates:
+        return
+    index, held = rng.choice(candidates)
+    spec = bursts[index]
+    mode = (spec["m_code"], spec["rate_code"], spec["codewords"])
+    # The last burst may follow a hard reset, which sets FM_MODE back
+    if index == len(bursts) - 1:
+        held = None
+    if max_m == 64 and rng.random() < 0.8:
+        request = [3, rng.randrange(4), rng.randint(1, 128)]
+    else:
+        request = [rng.randrange(4 if max_m == 128 else 3), 3, rng.randint(1, 128)]
+    spec["forced_mode"] = [request] if mode == held else [list(mode), request]
+    if rng.random() < 0.5:
+        spec["header_flip"] = sorted(rng.sample(range(code.HEADER_BITS), 2))
+
+
+def clear_output_items(case):
+    """Take out the items that a soft reset does not go with."""
+    case.pop("holds", None)
+    case.pop("latency_bounds", None)
+    case["early_stop"] = False
+    actions = [a for a in case.get("actions", []) if a["op"] not in ("ready", "counter_clear")]
+    if len(actions) != len(case.get("actions", [])):
+        case["counters"] = True
+    case["actions"] = actions
+
+
+def cw_cycle(bursts, firsts, where):
+    """Approximate cycle of an after_cw placement."""
+    burst, number, offset = where
+    return firsts[burst] + (number + 1) * cw_cycles(bursts[burst]["m_code"]) + offset
+
+
+def soft_resets(rng, case, bursts, busy):
+    """Two soft resets, each placed as the first draw places one.
+
+    The second lies in a later burst and at least RESET_APART cycles after
+    the first, so that the decoder has finished with the codewords the
+    first discarded. The model checks that as well.
+    """
+    firsts, _ = timeline(bursts)
+    actions = case.get("actions", [])
+    old = [a for a in actions if a["op"] == "soft_reset"]
+    placed = [cw_cycle(bursts, firsts, a["after_cw"]) for a in actions if "after_cw" in a]
+    resets = list(old)
+    added = []
+    for _ in range(ATTEMPTS):
+        if len(resets) >= 2:
+            break
+        reset = soft_reset(rng, bursts, firsts)
+        if reset is None:
+            break
+        burst = reset["after_cw"][0]
+        cycle = cw_cycle(bursts, firsts, reset["after_cw"])
+        if len(bursts[burst].get("header_flip", [])) == 3:
+            continue
+        if any(burst == other["after_cw"][0] or
+               abs(cycle - cw_cycle(bursts, firsts, other["after_cw"])) < RESET_APART
+               for other in resets):
+            continue
+        if all(abs(cycle - other) > 2000 for other in placed):
+            resets.append(reset)
+            added.append(reset)
+            placed.append(cycle)
+    if len(resets) < 2:
+        return
+    if not old:
+        clear_output_items(case)
+    case.setdefault("actions", []).extend(added)
+    busy += [cw_cycle(bursts, firsts, a["after_cw"]) for a in added]
+    for spec in bursts:
+        spec.pop("arm_lead", None)
+
+
+def hard_reset(rng, case, bursts, busy):
+    """An i_rst_n while the burst before the last is decoded or received.
+
+    The last burst follows in the epoch after the reset. Items placed in
+    absolute cycles after the reset are taken out, and those placed against
+    the last burst move with it.
+    """
+    if len(bursts) < 2:
+        return False
+    firsts, _ = timeline(bursts)
+    last = len(bursts) - 1
+    actions = case.get("actions", [])
+    if any(a["op"] == "soft_reset" and a["after_cw"][0] == last for a in actions):
+        return False
+    whole = [n for b, n in complete_codewords(bursts) if b == last - 1]
+    if not whole:
+        return False
+    number = rng.choice(whole)
+    per = cw_cycles(bursts[last - 1]["m_code"])
+    offset = rng.randint(int(HARD_AFTER[0] * per), HARD_AFTER[1])
+    cycle = firsts[last - 1] + (number + 1) * per + offset
+    if any(a["op"] == "soft_reset" and abs(cycle - cw_cycle(bursts, firsts, a["after_cw"])) < 3000
+           for a in actions):
+        return False
+
+    kept = []
+    for action in actions:
+        if "after_cw" in action and action["after_cw"][0] == last:
+            action["epoch"] = 1
+            action["after_cw"][0] = 0
+            # burst numbers start again from 0
+            if action["op"] == "read" and action["addr"] == regs.BURST_NUM:
+                action["value"] = 0
+        elif "after_cw" in action and cw_cycle(bursts, firsts, action["after_cw"]) > cycle - 500:
+            continue
+        elif action.get("cycle", 0) > cycle - 500:
+            continue
+        kept.append(action)
+    kept.append({"op": "hard_reset", "after_cw": [last - 1, number, offset]})
+    case["actions"] = kept
+    case["holds"] = [h for h in case.get("holds", []) if h["to"] < cycle - 500]
+    if not case["holds"]:
+        del case["holds"]
+    busy.append(cycle)
+    for item in case.get("dense_cycles", []):
+        if item["from_cw"][0] == last:
+            item["epoch"] = 1
+            item["from_cw"][0] = 0
+    spec = bursts[last]
+    spec["epoch"] = 1
+    spec.pop("arm_lead", None)
+    spec["gap_slots"] = min(spec.get("gap_slots", 0), 2000)
+    return True
+
+
+def enable_toggles(rng, case, bursts, busy):
+    """CTRL.ENABLE cleared and set again in the gap before a burst."""
+    firsts, _ = timeline(bursts)
+    actions = case.setdefault("actions", [])
+    for index in range(1, len(bursts)):
+        if bursts[index].get("epoch", 0) or rng.random() >= 0.4:
+            continue
+        before = bursts[index - 1]
+        sent = before["codewords"] if before.get("sent", -1) < 0 else before["sent"]
+        if before["kind"] == "header_error":
+            sent = 0
+        low = firsts[index - 1] + int(math.ceil(sent) * cw_cycles(before["m_code"])) + 100
+        start = firsts[index] - FRAME_CYCLES
+        high = start - ENABLE_CLEAR
+        if high - low < 100:
+            continue
+        clear = rng.randint(low, high - 50)
+        again = rng.randint(clear + 20, high)
+        if all(abs(c - other) > 600 for c in (clear, again) for other in busy):
+            actions += [{"op": "enable", "cycle": clear, "value": 0},
+                        {"op": "enable", "cycle": again, "value": 1}]
+            busy += [clear, again]
+
+
+def iter_field(rng, case):
+    """ITER_MAX written as 0 or 9 to 15, which CTRL stores as 1 or 8."""
+    resets = any(a["op"] == "soft_reset" for a in case.get("actions", []))
+    field = rng.choice(ITER_FIELDS[1:] if resets else ITER_FIELDS)
+    case["iter_max"] = field
+    case.setdefault("actions", []).append(
+        {"op": "read", "cycle": 300, "addr": regs.CTRL, "value": 0,
+         "mask": 0xFFFFFFFF & ~top.CTRL_FM_EN, "resp": 0})
+
+
+def ctrl_read(case, stored):
+    value = top.CTRL_ENABLE | top.CTRL_FT_EN | (stored << 8)
+    if case.get("early_stop"):
+        value |= top.CTRL_ES_EN
+    return value
+
+
+def extend(rng, build, case, bursts, busy):
+    """Items of the third draw, applied to a finished second-draw case."""
+    if rng.random() < 0.35:
+        lengthen(rng, bursts)
+    if rng.random() < 0.35:
+        triple_error(rng, case, bursts)
+    _, max_m = top.BUILDS[build]
+    if rng.random() < (0.6 if max_m == 64 else 0.2):
+        refused_mode(rng, build, bursts)
+
+    had_reset = any(a["op"] == "soft_reset" for a in case.get("actions", []))
+    if had_reset or rng.random() < 0.3:
+        soft_resets(rng, case, bursts, busy)
+    if rng.random() < 0.35:
+        hard_reset(rng, case, bursts, busy)
+    if rng.random() < 0.5:
+        enable_toggles(rng, case, bursts, busy)
+    if rng.random() < 0.35:
+        iter_field(rng, case)
+
+    # CTRL reads of the first draw follow the settings above
+    stored = min(max(case.get("iter_max", 8), 1), 8)
+    for action in case.get("actions", []):
+        if action["op"] == "read" and action["addr"] == regs.CTRL:
+            action["value"] = ctrl_read(case, stored)
+    if not case.get("actions"):
+        case.pop("actions", None)
+
+
+# -----------------------------------------------------------------------------
 # Case
 # -----------------------------------------------------------------------------
 def case_name(seed, draw_version):
@@ -355,6 +624,8 @@ def draw(seed, build="default", attempt=0, draw_version=1):
 
     if draw_version >= 2:
         widen(random.Random(f"rand-{seed}/{build}/{attempt}/draw2"), case, bursts, busy)
+    if draw_version >= 3:
+        extend(random.Random(f"rand-{seed}/{build}/{attempt}/draw3"), build, case, bursts, busy)
 
     for spec in bursts:
         del spec["kind"]
@@ -392,7 +663,7 @@ def main(argv=None):
     parser.add_argument("--build", default="default", choices=sorted(top.BUILDS))
     parser.add_argument("--out", required=True)
     parser.add_argument("--draw", type=int, default=1, choices=DRAWS,
-                        help="1 is the draw of the CI seeds, 2 adds the wider items")
+                        help="1 is the first draw, 2 and 3 add further items")
     parser.add_argument("--case-only", action="store_true",
                         help="print the drawn case without expanding it")
     args = parser.parse_args(argv)
