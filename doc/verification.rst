@@ -340,6 +340,18 @@ start ends the burst with a truncated record for codeword 1. In seed 231,
 the arm of the second burst is written in the idle state after a header
 error, 441 cycles before its start, with loss of signal off and loop shifts
 of 7 and 9.
+
+CI also runs test-top-rand3-3 and -9. In seed 3, i_rst_n comes 2,979
+cycles before the end of the last codeword of the third burst, with early
+stopping on. The records before the reset are compared up to the beat where
+it cuts them, which was after four of the five records in the run below. The
+burst
+after the reset writes FM_MODE with M = 32 at rate 2/3, then with rate code
+3, which must be refused with SLVERR and ERROR.FM_REFUSED, and runs in the
+value kept. In seed 9, two soft resets fall in one run. The first comes 217
+cycles after the only codeword of a forced-mode burst and is written with
+FM_EN set, and the second 2,652 cycles after the last codeword of the next
+burst, with the output held in the middle of the record before it.
 ``make top-random`` runs the seeds in RAND_SEEDS (1 to 20 by default) on the
 build RAND_BUILD with the draw RAND_DRAW, RAND_JOBS at a time, and writes
 one line per seed with its result and wall time to

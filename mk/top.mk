@@ -182,7 +182,7 @@ $(foreach name,$(TOP_LIVE_SCENARIOS),$(eval $(call top_scenario,$(name))))
 # and RAND_BUILD another shipped build, whose folders then carry its name.
 TOP_RAND_SEEDS  := 9 12 18 19
 TOP_RAND2_SEEDS := 132 231
-TOP_RAND3_SEEDS :=
+TOP_RAND3_SEEDS := 3 9
 RAND_SEEDS      ?= 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19 20
 RAND_JOBS       ?= 1
 RAND_BUILD      ?= default
