@@ -303,6 +303,19 @@ def widen(rng, case, bursts, busy):
             busy.append(cycle)
 
 
+def loop_reads(case):
+    """Reads of the loop registers expect the values that the case writes."""
+    if "loop" not in case:
+        return
+    loop = case["loop"]
+    values = {regs.LOOP_GAIN: loop["kp"] | (loop["ki"] << 8),
+              regs.LOCK_THR: loop["lock_thr"],
+              regs.LOS: loop["los_syms"] | (loop["los_level"] << 8)}
+    for action in case.get("actions", []):
+        if action["op"] == "read" and action["addr"] in values:
+            action["value"] = values[action["addr"]]
+
+
 # -----------------------------------------------------------------------------
 # Third draw
 # -----------------------------------------------------------------------------
@@ -626,6 +639,8 @@ def draw(seed, build="default", attempt=0, draw_version=1):
         widen(random.Random(f"rand-{seed}/{build}/{attempt}/draw2"), case, bursts, busy)
     if draw_version >= 3:
         extend(random.Random(f"rand-{seed}/{build}/{attempt}/draw3"), build, case, bursts, busy)
+    if draw_version >= 2:
+        loop_reads(case)
 
     for spec in bursts:
         del spec["kind"]
