@@ -451,6 +451,50 @@ Seed Draw Build    Bursts (M, rate, codewords)                    Other items   
 Every listed seed passed. No seed of these runs drops codewords, and the
 no_acq build was not run with random seeds.
 
+The third draw was run for seeds 1 to 12 on the default build and 1 to 6
+on the MAX_M = 64 build, on the revision that added it, up to five seeds
+at a time on the shared machine at a load average of 13 to 34. The table
+gives the CPU time of the simulator from its own report. Other items lists
+the third-draw items that are not seen in the bursts. A burst marked reset
+follows the hard reset, and the cycles of such a seed count from that
+reset. Refused FM marks a burst whose FM_MODE write is refused.
+
+==== ======== ============================================== ============================ ======== ===== ======
+Seed Build    Bursts (M, rate, codewords)                    Other items                  Cycles   CPU s Result
+==== ======== ============================================== ============================ ======== ===== ======
+1    default  128 header error, 16 1/2 x5, 128 1/3 x1 forced 1 soft reset, ENABLE         124,539  254   pass
+2    default  16 header error, 32 header error, 16 1/2 x4,                                113,724  217   pass
+              64 2/3 x1, 32 1/2 x1
+3    default  16 1/3 x1 forced, 32 2/3 x1, 16 1/2 x3, reset, hard reset                   85,916   168   pass
+              32 2/3 x1 refused FM
+4    default  16 1/2 x5, 32 1/3 x1, 64 2/3 x1, 32 1/2 x2                                 143,396  280   pass
+              forced
+5    default  16 1/2 x4, 16 2/3 x6 cut 2.78, 16 1/3 x1, 32   ITER_MAX 0                   109,344  223   pass
+              1/2 x1
+6    default  32 header error, 16 1/3 x7                                                  85,716   170   pass
+7    default  64 1/3 x2, 16 header error, 64 header error,   ITER_MAX 14                  159,128  300   pass
+              32 1/2 x5 refused FM
+8    default  32 header error, 128 2/3 x1, reset, 32 1/3 x1  hard reset                   60,645   117   pass
+9    default  32 1/3 x1 forced, 16 1/2 x3                    2 soft resets                57,177   104   pass
+10   default  16 2/3 x1, 16 2/3 x3, 16 1/2 x4, 16 1/3 x1                                  107,203  192   pass
+11   default  16 1/3 x8, 32 2/3 x2                           2 soft resets                123,719  226   pass
+12   default  16 2/3 x7 cut 0.5, 64 1/2 x1                   1 soft reset, ITER_MAX 11    45,488   85    pass
+1    max_m_64 32 1/2 x3, 64 2/3 x1 refused FM                2 soft resets                85,273   180   pass
+3    max_m_64 16 1/3 x4, 32 1/3 x1 forced, 128 header error, ITER_MAX 14                  99,453   201   pass
+              64 header error, 16 1/2 x2 forced
+4    max_m_64 64 header error, 32 1/2 x2, 16 2/3 x1, 16 1/2  2 soft resets, ITER_MAX 13   93,078   202   pass
+              x3
+6    max_m_64 64 1/3 x1 three-bit header, 16 2/3 x6 refused  ENABLE                       106,123  217   pass
+              FM
+==== ======== ============================================== ============================ ======== ===== ======
+
+Seed 10 first failed on a read of LOCK_THR, which its first draw expected
+at the reset value while its second draw writes 0xF98. That was a fault of
+the case, and the seed passed once the reads followed the written loop
+settings. No seed failed on the design. The header of the MAX_M = 64 seed 6
+decodes to another mode, so its first burst gives one codeword that fails
+its CRC and a truncated record when the next start ends it.
+
 Continuous integration
 ----------------------
 
