@@ -456,8 +456,9 @@ on the MAX_M = 64 build, on the revision that added it, up to five seeds
 at a time on the shared machine at a load average of 13 to 34. The table
 gives the CPU time of the simulator from its own report. Other items lists
 the third-draw items that are not seen in the bursts. A burst marked reset
-follows the hard reset, and the cycles of such a seed count from that
-reset. Refused FM marks a burst whose FM_MODE write is refused.
+follows the hard reset, and refused FM marks a burst whose FM_MODE write is
+refused. Cycles count the whole run, both sides of a hard reset and the
+drain included.
 
 ==== ======== ============================================== ============================ ======== ===== ======
 Seed Build    Bursts (M, rate, codewords)                    Other items                  Cycles   CPU s Result
@@ -480,10 +481,14 @@ Seed Build    Bursts (M, rate, codewords)                    Other items        
 11   default  16 1/3 x8, 32 2/3 x2                           2 soft resets                123,719  226   pass
 12   default  16 2/3 x7 cut 0.5, 64 1/2 x1                   1 soft reset, ITER_MAX 11    45,488   85    pass
 1    max_m_64 32 1/2 x3, 64 2/3 x1 refused FM                2 soft resets                85,273   180   pass
+2    max_m_64 32 1/2 x18 cut 2.75 forced, 32 1/2 x5 refused                               148,785  215   pass
+              FM
 3    max_m_64 16 1/3 x4, 32 1/3 x1 forced, 128 header error, ITER_MAX 14                  99,453   201   pass
               64 header error, 16 1/2 x2 forced
 4    max_m_64 64 header error, 32 1/2 x2, 16 2/3 x1, 16 1/2  2 soft resets, ITER_MAX 13   93,078   202   pass
               x3
+5    max_m_64 16 1/3 x2, 64 2/3 x1 three-bit header, 32 1/2  hard reset, ENABLE, ITER_MAX  105,431  152   pass
+              x1 forced, 16 1/3 x2, reset, 16 2/3 x1          15
 6    max_m_64 64 1/3 x1 three-bit header, 16 2/3 x6 refused  ENABLE                       106,123  217   pass
               FM
 ==== ======== ============================================== ============================ ======== ===== ======
@@ -491,9 +496,10 @@ Seed Build    Bursts (M, rate, codewords)                    Other items        
 Seed 10 first failed on a read of LOCK_THR, which its first draw expected
 at the reset value while its second draw writes 0xF98. That was a fault of
 the case, and the seed passed once the reads followed the written loop
-settings. No seed failed on the design. The header of the MAX_M = 64 seed 6
-decodes to another mode, so its first burst gives one codeword that fails
-its CRC and a truncated record when the next start ends it.
+settings. No seed failed on the design. Only the MAX_M = 64 seeds 5 and 6
+drew a header with three bit errors. In both it decodes to another mode, so
+the burst gives one codeword that fails its CRC and a truncated record when
+the next start ends it.
 
 Continuous integration
 ----------------------
