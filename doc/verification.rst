@@ -400,10 +400,50 @@ Late arm            FT_ARM written between 800 cycles after the previous start
                     burst before or in the gap (25%, not with a soft reset)
 =================== ============================================================
 
+The third draw (``--draw 3``, targets test-top-rand3-N) adds the items
+below to the case of the second draw, from a stream of its own, so the
+cases of the first two draws are unchanged. Its case is named rand3-N.
+
+=================== ============================================================
+Item                Draw
+=================== ============================================================
+Long burst          5 to 8 codewords in one whole burst at M = 16 or 32, within
+                    150,000 cycles on air (35%)
+Header              Three flipped bits in the header of a whole burst that
+                    another burst follows (35%). The decoder takes them for a
+                    single error at a fourth position, so the burst runs in
+                    another mode or ends with a header error, as the model
+                    finds from the header it receives.
+Refused forced mode An FM_MODE write of M = 128 on the MAX_M = 64 build, or of
+                    rate code 3, which must return SLVERR and set
+                    ERROR.FM_REFUSED (60% on the MAX_M = 64 build, 20% on the
+                    others). The burst is sent in the mode that FM_MODE keeps,
+                    which is written just before the refused write where an
+                    earlier burst left another value.
+Soft resets         Two soft resets in different bursts, at least 25,000 cycles
+                    apart, each placed as in the first draw. A case whose
+                    first draw has one soft reset gets a second where one fits,
+                    and 30% of the others get two, which removes their holds,
+                    tready changes, counter clear and early stopping.
+Hard reset          i_rst_n from half a codeword before the end of a codeword
+                    of the burst before the last to 6,000 cycles after it
+                    (35%). The last burst follows after the reset, and the
+                    records before the reset may be cut at any beat.
+ENABLE              Cleared and set again in the gap before a burst, at least
+                    600 cycles before its start (40% of the gaps in half of
+                    the cases)
+ITER_MAX            Written as 0 or 9 to 15 and read back as 1 or 8 (35%, only
+                    9 to 15 with soft resets)
+=================== ============================================================
+
 The model times the decoder and the output only roughly. A draw whose drop
 outcome lies within 1,500 cycles of that timing, or whose held record may
 not have started 800 cycles before the reset, is drawn again with the next
-attempt number, up to 8 times. The seed fails when no attempt is usable.
+attempt number, up to 8 times. With two soft resets in one epoch the flow
+model still decodes and sends the codewords that the first reset discards,
+so the draw is also made again when that work ends less than 800 cycles
+before the first codeword accepted after the reset. The seed fails when no
+attempt is usable.
 
 CI runs test-top-rand-9, -12, -18 and -19 and test-top-rand2-132 and -231
 on the default build. The two second-draw seeds reach states that the four
@@ -415,11 +455,24 @@ start ends the burst with a truncated record for codeword 1. In seed 231,
 the arm of the second burst is written in the idle state after a header
 error, 441 cycles before its start, with loss of signal off and loop shifts
 of 7 and 9.
+
+CI also runs test-top-rand3-3 and -9. In seed 3, i_rst_n comes 2,979
+cycles before the end of the last codeword of the third burst, with early
+stopping on. The records before the reset are compared up to the beat where
+it cuts them, which was after four of the five records in the run below. The
+burst
+after the reset writes FM_MODE with M = 32 at rate 2/3, then with rate code
+3, which must be refused with SLVERR and ERROR.FM_REFUSED, and runs in the
+value kept. In seed 9, two soft resets fall in one run. The first comes 217
+cycles after the only codeword of a forced-mode burst and is written with
+FM_EN set, and the second 2,652 cycles after the last codeword of the next
+burst, with the output held in the middle of the record before it.
 ``make top-random`` runs the seeds in RAND_SEEDS (1 to 20 by default) on the
 build RAND_BUILD with the draw RAND_DRAW, RAND_JOBS at a time, and writes
 one line per seed with its result and wall time to
-``build/top/rand-summary.txt`` (``rand2-summary.txt`` for the second draw,
-with ``-max_m_64`` or ``-no_acq`` added for another build).
+``build/top/rand-summary.txt`` (``rand2-summary.txt`` or
+``rand3-summary.txt`` for the second or third draw, with ``-max_m_64`` or
+``-no_acq`` added for another build).
 
 The seeds below were run on the default build with the model and tests of
 this revision, three at a time on a shared 8-core machine with a load
@@ -512,6 +565,56 @@ Seed Draw Build    Bursts (M, rate, codewords)                    Other items   
 
 Every listed seed passed. No seed of these runs drops codewords, and the
 no_acq build was not run with random seeds.
+
+The third draw was run for seeds 1 to 12 on the default build and 1 to 6
+on the MAX_M = 64 build, on the revision that added it, up to five seeds
+at a time on the shared machine at a load average of 13 to 34. The table
+gives the CPU time of the simulator from its own report. Other items lists
+the third-draw items that are not seen in the bursts. A burst marked reset
+follows the hard reset, and refused FM marks a burst whose FM_MODE write is
+refused. Cycles count the whole run, both sides of a hard reset and the
+drain included.
+
+==== ======== ============================================== ============================ ======== ===== ======
+Seed Build    Bursts (M, rate, codewords)                    Other items                  Cycles   CPU s Result
+==== ======== ============================================== ============================ ======== ===== ======
+1    default  128 header error, 16 1/2 x5, 128 1/3 x1 forced 1 soft reset, ENABLE         124,539  254   pass
+2    default  16 header error, 32 header error, 16 1/2 x4,                                113,724  217   pass
+              64 2/3 x1, 32 1/2 x1
+3    default  16 1/3 x1 forced, 32 2/3 x1, 16 1/2 x3, reset, hard reset                   85,916   168   pass
+              32 2/3 x1 refused FM
+4    default  16 1/2 x5, 32 1/3 x1, 64 2/3 x1, 32 1/2 x2                                 143,396  280   pass
+              forced
+5    default  16 1/2 x4, 16 2/3 x6 cut 2.78, 16 1/3 x1, 32   ITER_MAX 0                   109,344  223   pass
+              1/2 x1
+6    default  32 header error, 16 1/3 x7                                                  85,716   170   pass
+7    default  64 1/3 x2, 16 header error, 64 header error,   ITER_MAX 14                  159,128  300   pass
+              32 1/2 x5 refused FM
+8    default  32 header error, 128 2/3 x1, reset, 32 1/3 x1  hard reset                   60,645   117   pass
+9    default  32 1/3 x1 forced, 16 1/2 x3                    2 soft resets                57,177   104   pass
+10   default  16 2/3 x1, 16 2/3 x3, 16 1/2 x4, 16 1/3 x1                                  107,203  192   pass
+11   default  16 1/3 x8, 32 2/3 x2                           2 soft resets                123,719  226   pass
+12   default  16 2/3 x7 cut 0.5, 64 1/2 x1                   1 soft reset, ITER_MAX 11    45,488   85    pass
+1    max_m_64 32 1/2 x3, 64 2/3 x1 refused FM                2 soft resets                85,273   180   pass
+2    max_m_64 32 1/2 x18 cut 2.75 forced, 32 1/2 x5 refused                               148,785  215   pass
+              FM
+3    max_m_64 16 1/3 x4, 32 1/3 x1 forced, 128 header error, ITER_MAX 14                  99,453   201   pass
+              64 header error, 16 1/2 x2 forced
+4    max_m_64 64 header error, 32 1/2 x2, 16 2/3 x1, 16 1/2  2 soft resets, ITER_MAX 13   93,078   202   pass
+              x3
+5    max_m_64 16 1/3 x2, 64 2/3 x1 three-bit header, 32 1/2  hard reset, ENABLE, ITER_MAX  105,431  152   pass
+              x1 forced, 16 1/3 x2, reset, 16 2/3 x1          15
+6    max_m_64 64 1/3 x1 three-bit header, 16 2/3 x6 refused  ENABLE                       106,123  217   pass
+              FM
+==== ======== ============================================== ============================ ======== ===== ======
+
+Seed 10 first failed on a read of LOCK_THR, which its first draw expected
+at the reset value while its second draw writes 0xF98. That was a fault of
+the case, and the seed passed once the reads followed the written loop
+settings. No seed failed on the design. Only the MAX_M = 64 seeds 5 and 6
+drew a header with three bit errors. In both it decodes to another mode, so
+the burst gives one codeword that fails its CRC and a truncated record when
+the next start ends it.
 
 Continuous integration
 ----------------------
