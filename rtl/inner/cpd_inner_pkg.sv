@@ -43,14 +43,10 @@ package cpd_inner_pkg;
   localparam int X_W = 9;
   localparam int E_W = 8;
   localparam int GAMMA_W = 10;
-  localparam int MU_W = 12;
   localparam int GAMMA_MIN = -217;
   localparam int GAMMA_MAX = 310;
 
-  typedef logic signed [LLR_W-1:0] llr_t;
-  typedef logic signed [SM_W-1:0] sm_t;
   typedef logic signed [GAMMA_W-1:0] gamma_t;
-  typedef logic signed [MU_W-1:0] mu_t;
   typedef logic signed [X_W-1:0] xsum_t;
   typedef logic signed [E_W-1:0] esum_t;
 
@@ -144,21 +140,6 @@ package cpd_inner_pkg;
       req.row  = pos.row;
     end
     return req;
-  endfunction
-
-  // ---------------------------------------------------------------------------
-  // Saturation
-  // ---------------------------------------------------------------------------
-  function automatic sm_t sat_sm(input logic signed [MU_W:0] value);
-    if (value > (MU_W + 1)'(SM_MAX)) return sm_t'(SM_MAX);
-    if (value < (MU_W + 1)'(SM_MIN)) return sm_t'(SM_MIN);
-    return sm_t'(value);
-  endfunction
-
-  function automatic llr_t sat_llr(input logic signed [MU_W+1:0] value);
-    if (value > (MU_W + 2)'(LLR_MAX)) return llr_t'(LLR_MAX);
-    if (value < -(MU_W + 2)'(LLR_MAX)) return llr_t'(-LLR_MAX);
-    return llr_t'(value);
   endfunction
 
 endpackage

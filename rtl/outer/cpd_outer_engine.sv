@@ -39,36 +39,14 @@ module cpd_outer_engine
 );
 
   localparam int GAM_W = 8;
-  localparam int MU_W = 12;
   localparam int EXT_W = MU_W + 2;
   localparam int WB_W = 3 * SM_W + 3 * LLR_W;
 
-  typedef logic signed [SM_W-1:0] sm_t;
   typedef logic signed [GAM_W-1:0] gam_t;
-  typedef logic signed [MU_W-1:0] mu_t;
-  typedef logic signed [LLR_W-1:0] llr_t;
 
   // ---------------------------------------------------------------------------
   // Arithmetic helpers
   // ---------------------------------------------------------------------------
-  function automatic sm_t sat_sm(input logic signed [MU_W:0] x);
-    if (x > (MU_W + 1)'(SM_MAX)) begin
-      return sm_t'(SM_MAX);
-    end else if (x < (MU_W + 1)'(SM_MIN)) begin
-      return sm_t'(SM_MIN);
-    end
-    return sm_t'(x);
-  endfunction
-
-  function automatic llr_t sat_llr(input logic signed [EXT_W-1:0] x);
-    if (x > EXT_W'(LLR_MAX)) begin
-      return llr_t'(LLR_MAX);
-    end else if (x < -EXT_W'(LLR_MAX)) begin
-      return llr_t'(-LLR_MAX);
-    end
-    return llr_t'(x);
-  endfunction
-
   function automatic mu_t ext_sm(input sm_t x);
     return mu_t'(x);
   endfunction

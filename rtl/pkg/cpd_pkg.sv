@@ -107,8 +107,13 @@ package cpd_pkg;
   localparam int CORR_IDX     = 8;
   localparam int MAX_ITER     = 8;
   localparam int ITER_W       = 4;
+  localparam int MU_W         = 12;
 
   typedef logic [MET_ENTRIES-1:0][MET_W-1:0] metric_table_t;
+
+  typedef logic signed [LLR_W-1:0] llr_t;
+  typedef logic signed [SM_W-1:0] sm_t;
+  typedef logic signed [MU_W-1:0] mu_t;
 
   // max* correction, indexed by |a - b|, zero from 8 on
   function automatic logic [1:0] maxstar_corr(input logic [15:0] diff);
@@ -120,6 +125,19 @@ package cpd_pkg;
       default:                           corr = 2'd0;
     endcase
     return corr;
+  endfunction
+
+  // Saturation of recursion sums and extrinsic differences
+  function automatic sm_t sat_sm(input logic signed [MU_W:0] value);
+    if (value > (MU_W + 1)'(SM_MAX)) return sm_t'(SM_MAX);
+    if (value < (MU_W + 1)'(SM_MIN)) return sm_t'(SM_MIN);
+    return sm_t'(value);
+  endfunction
+
+  function automatic llr_t sat_llr(input logic signed [MU_W+1:0] value);
+    if (value > (MU_W + 2)'(LLR_MAX)) return llr_t'(LLR_MAX);
+    if (value < -(MU_W + 2)'(LLR_MAX)) return llr_t'(-LLR_MAX);
+    return llr_t'(value);
   endfunction
 
   // ---------------------------------------------------------------------------
