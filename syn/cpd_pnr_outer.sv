@@ -7,14 +7,8 @@
 // engines.
 module cpd_pnr_outer
   import cpd_pkg::*;
-#(
-    localparam int STEP_W     = 10,
-    localparam int SLOT_W     = 5,
-    localparam int BF_ADDR_W  = 5,
-    localparam int WIN_ADDR_W = $clog2(2 * WIN_LEN),
-    localparam int DEC_WORD_W = 2 * WIN_LEN,
-    localparam int DEC_IDX_W  = $clog2(DEC_WORD_W)
-) (
+  import cpd_outer_pkg::*;
+(
     input  logic                              i_clk,
     input  logic                              i_rst_n,
     input  logic                              i_srst,

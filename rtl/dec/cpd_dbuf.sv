@@ -4,11 +4,7 @@
 
 module cpd_dbuf
   import cpd_pkg::*;
-#(
-    localparam int DEC_WORD_W      = 2 * WIN_LEN,
-    localparam int DEC_SEG_WORDS   = (DEC_BITS_MAX / ENGINES + DEC_WORD_W - 1) / DEC_WORD_W,
-    localparam int DEC_WORD_ADDR_W = $clog2(DEC_SEG_WORDS)
-) (
+(
     input  logic                                        i_clk,
     input  logic                                        i_rst_n,
     input  logic                                        i_srst,

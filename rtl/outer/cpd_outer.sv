@@ -4,11 +4,8 @@
 
 module cpd_outer
   import cpd_pkg::*;
-#(
-    localparam int DEC_WORD_W      = 2 * WIN_LEN,
-    localparam int DEC_SEG_WORDS   = (DEC_BITS_MAX / ENGINES + DEC_WORD_W - 1) / DEC_WORD_W,
-    localparam int DEC_WORD_ADDR_W = $clog2(DEC_SEG_WORDS)
-) (
+  import cpd_outer_pkg::*;
+(
     input  logic                                                       i_clk,
     input  logic                                                       i_rst_n,
     input  logic                                                       i_srst,
@@ -30,18 +27,9 @@ module cpd_outer
     output logic  [        ENGINES-1:0][DEC_WORD_W-1:0]                o_dec_wr_data
 );
 
-  localparam int POS = 3;
   localparam int BANK_W = $clog2(LLR_BANKS);
   localparam int LANE_W = $clog2(LLR_LANES);
-  localparam int STEP_W = 10;
-  localparam int SLOT_W = 5;
-  localparam int WIN_ADDR_W = $clog2(2 * WIN_LEN);
-  localparam int BF_ADDR_W = 5;
-  localparam int DEC_IDX_W = $clog2(DEC_WORD_W);
   localparam int PI_STATE_W = POS * (3 * (BANK_W + LLR_ROW_W + LANE_W) + LLR_BANKS * BANK_W);
-
-  // Read data reaches the engines this many cycles after its address
-  localparam int ST_ROUTE = 1 + LLR_RD_LAT;
 
   localparam logic [SM_W-1:0] SM_KNOWN = SM_W'(SM_KNOWN_NEG);
 

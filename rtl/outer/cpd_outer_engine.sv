@@ -4,13 +4,8 @@
 
 module cpd_outer_engine
   import cpd_pkg::*;
-#(
-    localparam int WIN_ADDR_W = $clog2(2 * WIN_LEN),
-    localparam int BF_DEPTH   = 22,
-    localparam int BF_ADDR_W  = $clog2(BF_DEPTH),
-    localparam int DEC_WORD_W = 2 * WIN_LEN,
-    localparam int DEC_IDX_W  = $clog2(DEC_WORD_W)
-) (
+  import cpd_outer_pkg::*;
+(
     input  logic                             i_clk,
     input  logic                             i_first_iter,
     input  logic                             i_phase_end,

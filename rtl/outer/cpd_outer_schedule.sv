@@ -4,12 +4,8 @@
 
 module cpd_outer_schedule
   import cpd_pkg::*;
-#(
-    localparam int STEP_W     = 10,
-    localparam int SLOT_W     = 5,
-    localparam int BF_ADDR_W  = 5,
-    localparam int WIN_ADDR_W = $clog2(2 * WIN_LEN)
-) (
+  import cpd_outer_pkg::*;
+(
     input  logic                   i_clk,
     input  logic                   i_rst_n,
     input  logic                   i_srst,
@@ -47,7 +43,6 @@ module cpd_outer_schedule
   localparam int CYC_W = 10;
 
   // Stage of each step relative to its address cycle
-  localparam int ST_ROUTE = 1 + LLR_RD_LAT;
   localparam int ST_FWD = ST_ROUTE + 2;
   localparam int ST_BRD = ST_FWD;
   localparam int ST_BWD = ST_BRD + 2;

@@ -1,3 +1,4 @@
+rtl/outer/cpd_outer_pkg.sv
 rtl/outer/cpd_outer_pi.sv
 rtl/outer/cpd_outer_engine.sv
 rtl/outer/cpd_outer_schedule.sv

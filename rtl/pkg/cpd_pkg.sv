@@ -205,6 +205,11 @@ package cpd_pkg;
   localparam int DB_ADDR_W  = 8;
   localparam int DB_RD_LAT  = 2;
 
+  // Decision words, one per engine and window pair
+  localparam int DEC_WORD_W      = 2 * WIN_LEN;
+  localparam int DEC_SEG_WORDS   = (DEC_BITS_MAX / ENGINES + DEC_WORD_W - 1) / DEC_WORD_W;
+  localparam int DEC_WORD_ADDR_W = $clog2(DEC_SEG_WORDS);
+
   typedef struct packed {
     logic                   dbuf;
     logic                   crc_ok;

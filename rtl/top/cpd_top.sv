@@ -41,10 +41,6 @@ module cpd_top
     output logic                               o_axis_tuser
 );
 
-  localparam int DEC_WORD_W = 2 * WIN_LEN;
-  localparam int DEC_SEG_WORDS = (DEC_BITS_MAX / ENGINES + DEC_WORD_W - 1) / DEC_WORD_W;
-  localparam int DEC_WORD_ADDR_W = $clog2(DEC_SEG_WORDS);
-
   // ---------------------------------------------------------------------------
   // Control
   // ---------------------------------------------------------------------------
