@@ -7,32 +7,31 @@ module cpd_acq
   import cpd_ingest_pkg::*;
   import cpd_acq_pkg::*;
 (
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
-    input  logic                                i_srst,
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    input  logic                                    i_srst,
     // Front end and time base
-    input  logic     [  FE_LANES-1:0]           i_fe_valid,
-    input  logic     [  FE_LANES-1:0][TS_W-1:0] i_fe_ts,
-    input  logic     [TIMEBASE_W-1:0]           i_timebase,
+    input  logic     [      FE_LANES-1:0]           i_fe_valid,
+    input  logic     [      FE_LANES-1:0][TS_W-1:0] i_fe_ts,
+    input  logic     [    TIMEBASE_W-1:0]           i_timebase,
     // cpd_ctl
-    input  logic                                i_enable,
-    input  logic     [ DET_MIN_W-1:0]           i_det_min,
-    input  logic     [     MUL_W-1:0]           i_det_bg_mul,
-    input  logic     [     MUL_W-1:0]           i_sync_floor,
-    input  logic     [     MUL_W-1:0]           i_sync_bg_mul,
-    input  logic     [SYNC_WIN_W-1:0]           i_sync_window,
-    output logic                                o_sync_found,
-    output logic                                o_sync_miss,
-    output logic                                o_new_preamble,
+    input  logic                                    i_enable,
+    input  logic     [ ACQ_DET_MIN_W-1:0]           i_det_min,
+    input  logic     [     ACQ_MUL_W-1:0]           i_det_bg_mul,
+    input  logic     [     ACQ_MUL_W-1:0]           i_sync_floor,
+    input  logic     [     ACQ_MUL_W-1:0]           i_sync_bg_mul,
+    input  logic     [ACQ_SYNC_WIN_W-1:0]           i_sync_window,
+    output logic                                    o_sync_found,
+    output logic                                    o_sync_miss,
+    output logic                                    o_new_preamble,
     // cpd_track
-    input  nco_win_t                            i_nco,
-    output logic                                o_acq_preset,
-    output logic     [     NCO_W-1:0]           o_acq_rate,
-    output logic     [     NCO_W-1:0]           o_acq_phase,
-    output logic                                o_acq_frame
+    input  nco_win_t                                i_nco,
+    output logic                                    o_acq_preset,
+    output logic     [         NCO_W-1:0]           o_acq_rate,
+    output logic     [         NCO_W-1:0]           o_acq_phase,
+    output logic                                    o_acq_frame
 );
 
-  localparam logic [NCO_W-1:0] SYM_NCO = NCO_W'(FRAME_SYM_SLOTS) << NCO_FRAC_W;
   localparam int BIN_SHIFT = NCO_FRAC_W - 2;
 
   // ---------------------------------------------------------------------------

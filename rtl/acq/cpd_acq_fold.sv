@@ -24,7 +24,6 @@ module cpd_acq_fold
     output logic [    HYPS-1:0][ NCO_W-1:0] o_phi
 );
 
-  localparam logic [NCO_W-1:0] SYM_NCO = NCO_W'(FRAME_SYM_SLOTS) << NCO_FRAC_W;
   localparam int POS_W = NCO_INT_W + 4 + 1;
   localparam logic [POS_W-1:0] SYM_TICKS = POS_W'(FRAME_SYM_SLOTS * TICKS_PER_SLOT);
 
@@ -104,8 +103,6 @@ module cpd_acq_fold
   // ---------------------------------------------------------------------------
   // Bins
   // ---------------------------------------------------------------------------
-  localparam int INC_W = $clog2(FE_LANES + 1);
-
   logic [HYPS-1:0][BINS-1:0][BIN_W-1:0] bin_r;
   logic [HYPS-1:0][BINS-1:0][BIN_W-1:0] bin_nxt;
 

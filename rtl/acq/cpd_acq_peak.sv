@@ -6,31 +6,31 @@ module cpd_acq_peak
   import cpd_pkg::*;
   import cpd_acq_pkg::*;
 (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  logic                             i_abort,
-    input  logic                             i_start,
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  logic                                i_abort,
+    input  logic                                i_start,
     // Fold stream
-    input  logic [      HYPS-1:0][BIN_W-1:0] i_stream,
-    output logic                             o_shift,
-    output logic                             o_side_in,
-    output logic                             o_side_out,
+    input  logic [         HYPS-1:0][BIN_W-1:0] i_stream,
+    output logic                                o_shift,
+    output logic                                o_side_in,
+    output logic                                o_side_out,
     // Settings
-    input  logic [ DET_MIN_W-1:0]            i_det_min,
-    input  logic [     MUL_W-1:0]            i_det_bg_mul,
-    input  logic [     MUL_W-1:0]            i_sync_floor,
-    input  logic [     MUL_W-1:0]            i_sync_bg_mul,
-    input  logic [    SUM4_W-1:0]            i_base_signal,
+    input  logic [ACQ_DET_MIN_W-1:0]            i_det_min,
+    input  logic [    ACQ_MUL_W-1:0]            i_det_bg_mul,
+    input  logic [    ACQ_MUL_W-1:0]            i_sync_floor,
+    input  logic [    ACQ_MUL_W-1:0]            i_sync_bg_mul,
+    input  logic [       SUM4_W-1:0]            i_base_signal,
     // Result
-    output logic                             o_winner_valid,
-    output logic [     HYP_W-1:0]            o_hyp,
-    output logic [ BIN_IDX_W-1:0]            o_bin,
-    output logic                             o_done,
-    output logic                             o_detect,
-    output logic [   TOTAL_W-1:0]            o_total,
-    output logic [    SUM4_W-1:0]            o_signal,
-    output logic [    SUM4_W-1:0]            o_added,
-    output logic [SYNC_THR_W-1:0]            o_sync_thr
+    output logic                                o_winner_valid,
+    output logic [        HYP_W-1:0]            o_hyp,
+    output logic [    BIN_IDX_W-1:0]            o_bin,
+    output logic                                o_done,
+    output logic                                o_detect,
+    output logic [      TOTAL_W-1:0]            o_total,
+    output logic [       SUM4_W-1:0]            o_signal,
+    output logic [       SUM4_W-1:0]            o_added,
+    output logic [   SYNC_THR_W-1:0]            o_sync_thr
 );
 
   localparam int STREAM_LEN = BINS + STREAM_EXTRA;
@@ -243,9 +243,9 @@ module cpd_acq_peak
   logic unused_share;
   assign unused_share = ^share[BG_SHIFT-1:0];
 
-  localparam int PROD_W = MUL_W + EST_BG_W;
-  localparam int FLOOR_W = SUM4_W + MUL_W;
-  localparam int BGTHR_W = TOTAL_W + MUL_W;
+  localparam int PROD_W = ACQ_MUL_W + EST_BG_W;
+  localparam int FLOOR_W = SUM4_W + ACQ_MUL_W;
+  localparam int BGTHR_W = TOTAL_W + ACQ_MUL_W;
   localparam int MIDDLE_W = BGTHR_W + 1;
 
   logic [ SUM4_W-1:0] added_r;

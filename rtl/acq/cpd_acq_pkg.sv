@@ -5,6 +5,7 @@
 package cpd_acq_pkg;
 
   import cpd_pkg::*;
+  import cpd_ingest_pkg::*;
 
   // ---------------------------------------------------------------------------
   // Fold
@@ -18,6 +19,8 @@ package cpd_acq_pkg;
   localparam int FOLD_WINDOWS = 320;
   localparam int EPOCH_WINDOWS = 416;
   localparam int EPOCH_W = 9;
+  localparam int INC_W = $clog2(FE_LANES + 1);
+  localparam logic [NCO_W-1:0] SYM_NCO = NCO_W'(FRAME_SYM_SLOTS) << NCO_FRAC_W;
 
   // Rate word offsets from nominal, 12.5 ppm apart
   localparam int RATE_NOMINAL = 32'h0800_0000;
@@ -37,19 +40,9 @@ package cpd_acq_pkg;
   localparam int MARKER_BG = 7;
 
   // ---------------------------------------------------------------------------
-  // Settings
+  // New-preamble watch
   // ---------------------------------------------------------------------------
-  localparam int DET_MIN_W = 12;
-  localparam int MUL_W = 8;
-  localparam int SYNC_WIN_W = 10;
-
-  localparam int DET_MIN_DEFAULT = 32;
-  localparam int DET_BG_MUL_DEFAULT = 16;
-  localparam int SYNC_FLOOR_DEFAULT = 116;
-  localparam int SYNC_BG_MUL_DEFAULT = 14;
-  localparam int SYNC_WIN_DEFAULT = 400;
-
-  // Watch: S at least T / 16, and G / 4 in the first epoch, G / 2 in the second
+  // S at least T / 16, and G / 4 in the first epoch, G / 2 in the second
   localparam int WATCH_TOTAL_SHIFT = 4;
   localparam int WATCH_FIRST_SHIFT = 2;
   localparam int WATCH_SECOND_SHIFT = 1;

@@ -7,24 +7,23 @@ module cpd_acq_sync
   import cpd_ingest_pkg::*;
   import cpd_acq_pkg::*;
 (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
-    input  logic                                  i_abort,
-    input  logic                                  i_start,
-    input  logic     [SYNC_THR_W-1:0]             i_thr,
-    input  logic     [SYNC_WIN_W-1:0]             i_window,
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  logic                                      i_abort,
+    input  logic                                      i_start,
+    input  logic     [    SYNC_THR_W-1:0]             i_thr,
+    input  logic     [ACQ_SYNC_WIN_W-1:0]             i_window,
     // Events and tracking window of the previous time base value
-    input  logic     [  FE_LANES-1:0]             i_ev_valid,
-    input  logic     [  FE_LANES-1:0][TICK_W-1:0] i_ev_tick,
-    input  nco_win_t                              i_nco,
+    input  logic     [      FE_LANES-1:0]             i_ev_valid,
+    input  logic     [      FE_LANES-1:0][TICK_W-1:0] i_ev_tick,
+    input  nco_win_t                                  i_nco,
     // Results
-    output logic                                  o_frame,
-    output logic                                  o_miss,
-    output logic                                  o_stopped
+    output logic                                      o_frame,
+    output logic                                      o_miss,
+    output logic                                      o_stopped
 );
 
   localparam int POS_W = NCO_INT_W + 5;
-  localparam int INC_W = $clog2(FE_LANES + 1);
   localparam int SUM_W = COUNT_W + 1;
 
   typedef logic [FRAME_M-1:0][COUNT_W-1:0] counts_t;
@@ -33,21 +32,21 @@ module cpd_acq_sync
   // ---------------------------------------------------------------------------
   // Run state
   // ---------------------------------------------------------------------------
-  logic                    run_r;
-  logic                    first_r;
-  logic                    found_r;
-  logic                    evaluated_r;
-  logic   [SLOT_IDX_W-1:0] prev_int_r;
-  field_e                  sym_field_r;
-  logic   [SYNC_WIN_W-1:0] sym_idx_r;
-  logic   [SYNC_THR_W-1:0] thr_r;
-  logic   [SYNC_WIN_W-1:0] window_r;
-  logic                    frame_r;
-  logic                    miss_r;
+  logic                        run_r;
+  logic                        first_r;
+  logic                        found_r;
+  logic                        evaluated_r;
+  logic   [    SLOT_IDX_W-1:0] prev_int_r;
+  field_e                      sym_field_r;
+  logic   [ACQ_SYNC_WIN_W-1:0] sym_idx_r;
+  logic   [    SYNC_THR_W-1:0] thr_r;
+  logic   [ACQ_SYNC_WIN_W-1:0] window_r;
+  logic                        frame_r;
+  logic                        miss_r;
 
-  logic                    live;
-  logic   [SLOT_IDX_W-1:0] pos_int;
-  logic                    new_sym;
+  logic                        live;
+  logic   [    SLOT_IDX_W-1:0] pos_int;
+  logic                        new_sym;
 
   assign live    = run_r && i_nco.active;
   assign pos_int = i_nco.pos[NCO_W-1:NCO_FRAC_W];

@@ -88,18 +88,9 @@ package cpd_ctl_pkg;
   // ---------------------------------------------------------------------------
   // Acquisition settings
   // ---------------------------------------------------------------------------
-  localparam int ACQ_DET_MIN_W = 12;
-  localparam int ACQ_MUL_W = 8;
-  localparam int ACQ_SYNC_WIN_W = 10;
   localparam int ACQ_DET_BG_MUL_LSB = 16;
   localparam int ACQ_SYNC_BG_MUL_LSB = 8;
   localparam int ACQ_SYNC_WIN_LSB = 16;
-
-  localparam logic [ACQ_DET_MIN_W-1:0] ACQ_DET_MIN_RESET = 12'd32;
-  localparam logic [ACQ_MUL_W-1:0] ACQ_DET_BG_MUL_RESET = 8'd16;
-  localparam logic [ACQ_MUL_W-1:0] ACQ_SYNC_FLOOR_RESET = 8'd116;
-  localparam logic [ACQ_MUL_W-1:0] ACQ_SYNC_BG_MUL_RESET = 8'd14;
-  localparam logic [ACQ_SYNC_WIN_W-1:0] ACQ_SYNC_WIN_RESET = 10'd400;
 
   // ---------------------------------------------------------------------------
   // Soft reset

@@ -250,6 +250,19 @@ package cpd_pkg;
   } status_beat_t;
 
   // ---------------------------------------------------------------------------
+  // Acquisition settings
+  // ---------------------------------------------------------------------------
+  localparam int ACQ_DET_MIN_W  = 12;
+  localparam int ACQ_MUL_W      = 8;
+  localparam int ACQ_SYNC_WIN_W = 10;
+
+  localparam logic [ACQ_DET_MIN_W-1:0]  ACQ_DET_MIN_RESET     = 12'd32;
+  localparam logic [ACQ_MUL_W-1:0]      ACQ_DET_BG_MUL_RESET  = 8'd16;
+  localparam logic [ACQ_MUL_W-1:0]      ACQ_SYNC_FLOOR_RESET  = 8'd116;
+  localparam logic [ACQ_MUL_W-1:0]      ACQ_SYNC_BG_MUL_RESET = 8'd14;
+  localparam logic [ACQ_SYNC_WIN_W-1:0] ACQ_SYNC_WIN_RESET    = 10'd400;
+
+  // ---------------------------------------------------------------------------
   // AXI widths
   // ---------------------------------------------------------------------------
   localparam int AXIL_ADDR_W = 12;

@@ -6,7 +6,6 @@ module cpd_top
   import cpd_pkg::*;
   import cpd_ingest_pkg::*;
   import cpd_ctl_pkg::*;
-  import cpd_acq_pkg::*;
 #(
     parameter int EN_ACQ = 1,
     parameter int MAX_M  = 128
@@ -269,15 +268,6 @@ module cpd_top
   // ---------------------------------------------------------------------------
   // Acquisition
   // ---------------------------------------------------------------------------
-  // Register widths and reset values must agree with the unit's own
-  if ((ACQ_DET_MIN_W != DET_MIN_W) || (ACQ_MUL_W != MUL_W) || (ACQ_SYNC_WIN_W != SYNC_WIN_W)
-      || (int'(ACQ_DET_MIN_RESET) != DET_MIN_DEFAULT) || (int'(ACQ_DET_BG_MUL_RESET) != DET_BG_MUL_DEFAULT)
-      || (int'(ACQ_SYNC_FLOOR_RESET) != SYNC_FLOOR_DEFAULT)
-      || (int'(ACQ_SYNC_BG_MUL_RESET) != SYNC_BG_MUL_DEFAULT)
-      || (int'(ACQ_SYNC_WIN_RESET) != SYNC_WIN_DEFAULT)) begin : g_settings_mismatch
-    $error("acquisition settings differ between cpd_ctl_pkg and cpd_acq_pkg");
-  end
-
   if (EN_ACQ != 0) begin : g_acq
     // The search runs whatever ENABLE says, because a preamble found during a
     // payload must still end that burst.

@@ -25,44 +25,44 @@ module tb_acq;
   // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
-  logic     [  FE_LANES-1:0]              fe_valid;
-  logic     [  FE_LANES-1:0][   TS_W-1:0] fe_ts;
-  logic                                   enable;
-  logic     [ DET_MIN_W-1:0]              det_min;
-  logic     [     MUL_W-1:0]              det_bg_mul;
-  logic     [     MUL_W-1:0]              sync_floor;
-  logic     [     MUL_W-1:0]              sync_bg_mul;
-  logic     [SYNC_WIN_W-1:0]              sync_window;
-  logic                                   mode_valid;
-  mode_t                                  mode;
-  logic                                   srst;
-  logic                                   burst_stop;
+  logic     [      FE_LANES-1:0]              fe_valid;
+  logic     [      FE_LANES-1:0][   TS_W-1:0] fe_ts;
+  logic                                       enable;
+  logic     [ ACQ_DET_MIN_W-1:0]              det_min;
+  logic     [     ACQ_MUL_W-1:0]              det_bg_mul;
+  logic     [     ACQ_MUL_W-1:0]              sync_floor;
+  logic     [     ACQ_MUL_W-1:0]              sync_bg_mul;
+  logic     [ACQ_SYNC_WIN_W-1:0]              sync_window;
+  logic                                       mode_valid;
+  mode_t                                      mode;
+  logic                                       srst;
+  logic                                       burst_stop;
 
   // ---------------------------------------------------------------------------
   // Front end and acquisition
   // ---------------------------------------------------------------------------
-  nco_win_t                               nco;
-  logic     [    DONE_W-1:0]              nco_done;
-  beat_t                                  beat;
-  logic     [           3:0]              evt_count;
-  logic     [           3:0]              win_err_count;
-  logic     [ WIN_SLOTS-1:0]              slot_valid;
-  logic     [ WIN_SLOTS-1:0][COUNT_W-1:0] slot_count;
-  logic     [ WIN_SLOTS-1:0][ TSUM_W-1:0] slot_tsum;
-  logic     [ WIN_SLOTS-1:0]              slot_last;
-  field_e   [ WIN_SLOTS-1:0]              slot_field;
-  logic                                   frame_end;
-  logic                                   frame_start;
-  field_e                                 field;
-  logic                                   lock;
-  logic                                   los;
-  logic                                   acq_preset;
-  logic     [     NCO_W-1:0]              acq_rate;
-  logic     [     NCO_W-1:0]              acq_phase;
-  logic                                   acq_frame;
-  logic                                   sync_found;
-  logic                                   sync_miss;
-  logic                                   new_preamble;
+  nco_win_t                                   nco;
+  logic     [        DONE_W-1:0]              nco_done;
+  beat_t                                      beat;
+  logic     [               3:0]              evt_count;
+  logic     [               3:0]              win_err_count;
+  logic     [     WIN_SLOTS-1:0]              slot_valid;
+  logic     [     WIN_SLOTS-1:0][COUNT_W-1:0] slot_count;
+  logic     [     WIN_SLOTS-1:0][ TSUM_W-1:0] slot_tsum;
+  logic     [     WIN_SLOTS-1:0]              slot_last;
+  field_e   [     WIN_SLOTS-1:0]              slot_field;
+  logic                                       frame_end;
+  logic                                       frame_start;
+  field_e                                     field;
+  logic                                       lock;
+  logic                                       los;
+  logic                                       acq_preset;
+  logic     [         NCO_W-1:0]              acq_rate;
+  logic     [         NCO_W-1:0]              acq_phase;
+  logic                                       acq_frame;
+  logic                                       sync_found;
+  logic                                       sync_miss;
+  logic                                       new_preamble;
 
   cpd_ingest u_ingest (
       .i_clk          (clk),
@@ -244,11 +244,11 @@ module tb_acq;
     log_fd = $fopen({dir, "/log.txt"}, "w");
     if (log_fd == 0) $fatal(1, "cannot write %s/log.txt", dir);
 
-    det_min           = DET_MIN_W'(cfg[0]);
-    det_bg_mul        = MUL_W'(cfg[1]);
-    sync_floor        = MUL_W'(cfg[2]);
-    sync_bg_mul       = MUL_W'(cfg[3]);
-    sync_window       = SYNC_WIN_W'(cfg[4]);
+    det_min           = ACQ_DET_MIN_W'(cfg[0]);
+    det_bg_mul        = ACQ_MUL_W'(cfg[1]);
+    sync_floor        = ACQ_MUL_W'(cfg[2]);
+    sync_bg_mul       = ACQ_MUL_W'(cfg[3]);
+    sync_window       = ACQ_SYNC_WIN_W'(cfg[4]);
     mode              = '0;
     mode.m_code       = m_code_e'(mcode);
     mode.count_minus1 = CW_COUNT_W'(count - 1);
