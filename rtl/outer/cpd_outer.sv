@@ -367,8 +367,9 @@ module cpd_outer
   // ---------------------------------------------------------------------------
   // LLR writes
   // ---------------------------------------------------------------------------
-  logic [    POS-1:0]                     wr_keep;
-  logic [ENGINES-1:0][POS-1:0][LLR_W-1:0] pos_data;
+  logic [      POS-1:0]                     wr_keep;
+  logic [  ENGINES-1:0][POS-1:0][LLR_W-1:0] pos_data;
+  logic [LLR_BANKS-1:0][POS-1:0][LLR_W-1:0] bank_data;
 
   assign wr_keep = keep_of(ext_valid, ext_step[0], rate13, rate23);
 
@@ -397,6 +398,21 @@ module cpd_outer
     end
   end
 
+  // The data of a position for one bank is gathered once for all lanes of
+  // that bank, and each lane then only selects a position
+  always_comb begin
+    for (int b = 0; b < LLR_BANKS; b++) begin
+      for (int g = 0; g < POS; g++) begin
+        bank_data[b][g] = '0;
+        for (int e = 0; e < ENGINES; e++) begin
+          if (int'(bwd_bank[e][g]) == b) begin
+            bank_data[b][g] = bank_data[b][g] | pos_data[e][g];
+          end
+        end
+      end
+    end
+  end
+
   for (genvar b = 0; b < LLR_BANKS; b++) begin : g_wr_bank
     for (genvar l = 0; l < LLR_LANES; l++) begin : g_wr_lane
       always_ff @(posedge i_clk) begin
@@ -406,12 +422,8 @@ module cpd_outer
         data = '0;
         for (int g = 0; g < POS; g++) begin
           if (wr_keep[g] && (int'(bwd_lane[g]) == l)) begin
-            row = bwd_row[g];
-            for (int e = 0; e < ENGINES; e++) begin
-              if (int'(bwd_bank[e][g]) == b) begin
-                data = data | pos_data[e][g];
-              end
-            end
+            row  = bwd_row[g];
+            data = data | bank_data[b][g];
           end
         end
         o_llr_wr_row[b][l]  <= row;
