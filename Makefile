@@ -77,6 +77,7 @@ help:
 	@echo "make mutants      mutants of the units in MUTANT_UNITS"
 	@echo "make fer          frame error rate, bit-true against floating point (long)"
 	@echo "make top-macros   one top-level scenario on the RAM macro mapping (long)"
+	@echo "make equiv        MODULE=name BASE=commit [PARAMS=\"P=V ...\"], Yosys equivalence"
 	@echo "Builds: $(BUILDS)"
 	@echo "Tests:  $(TESTS)"
 
