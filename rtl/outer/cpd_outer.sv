@@ -4,11 +4,8 @@
 
 module cpd_outer
   import cpd_pkg::*;
-#(
-    localparam int DEC_WORD_W      = 2 * WIN_LEN,
-    localparam int DEC_SEG_WORDS   = (DEC_BITS_MAX / ENGINES + DEC_WORD_W - 1) / DEC_WORD_W,
-    localparam int DEC_WORD_ADDR_W = $clog2(DEC_SEG_WORDS)
-) (
+  import cpd_outer_pkg::*;
+(
     input  logic                                                       i_clk,
     input  logic                                                       i_rst_n,
     input  logic                                                       i_srst,
@@ -30,18 +27,9 @@ module cpd_outer
     output logic  [        ENGINES-1:0][DEC_WORD_W-1:0]                o_dec_wr_data
 );
 
-  localparam int POS = 3;
   localparam int BANK_W = $clog2(LLR_BANKS);
   localparam int LANE_W = $clog2(LLR_LANES);
-  localparam int STEP_W = 10;
-  localparam int SLOT_W = 5;
-  localparam int WIN_ADDR_W = $clog2(2 * WIN_LEN);
-  localparam int BF_ADDR_W = 5;
-  localparam int DEC_IDX_W = $clog2(DEC_WORD_W);
   localparam int PI_STATE_W = POS * (3 * (BANK_W + LLR_ROW_W + LANE_W) + LLR_BANKS * BANK_W);
-
-  // Read data reaches the engines this many cycles after its address
-  localparam int ST_ROUTE = 1 + LLR_RD_LAT;
 
   localparam logic [SM_W-1:0] SM_KNOWN = SM_W'(SM_KNOWN_NEG);
 
@@ -379,8 +367,9 @@ module cpd_outer
   // ---------------------------------------------------------------------------
   // LLR writes
   // ---------------------------------------------------------------------------
-  logic [    POS-1:0]                     wr_keep;
-  logic [ENGINES-1:0][POS-1:0][LLR_W-1:0] pos_data;
+  logic [      POS-1:0]                     wr_keep;
+  logic [  ENGINES-1:0][POS-1:0][LLR_W-1:0] pos_data;
+  logic [LLR_BANKS-1:0][POS-1:0][LLR_W-1:0] bank_data;
 
   assign wr_keep = keep_of(ext_valid, ext_step[0], rate13, rate23);
 
@@ -409,6 +398,21 @@ module cpd_outer
     end
   end
 
+  // The data of a position for one bank is gathered once for all lanes of
+  // that bank, and each lane then only selects a position
+  always_comb begin
+    for (int b = 0; b < LLR_BANKS; b++) begin
+      for (int g = 0; g < POS; g++) begin
+        bank_data[b][g] = '0;
+        for (int e = 0; e < ENGINES; e++) begin
+          if (int'(bwd_bank[e][g]) == b) begin
+            bank_data[b][g] = bank_data[b][g] | pos_data[e][g];
+          end
+        end
+      end
+    end
+  end
+
   for (genvar b = 0; b < LLR_BANKS; b++) begin : g_wr_bank
     for (genvar l = 0; l < LLR_LANES; l++) begin : g_wr_lane
       always_ff @(posedge i_clk) begin
@@ -418,12 +422,8 @@ module cpd_outer
         data = '0;
         for (int g = 0; g < POS; g++) begin
           if (wr_keep[g] && (int'(bwd_lane[g]) == l)) begin
-            row = bwd_row[g];
-            for (int e = 0; e < ENGINES; e++) begin
-              if (int'(bwd_bank[e][g]) == b) begin
-                data = data | pos_data[e][g];
-              end
-            end
+            row  = bwd_row[g];
+            data = data | bank_data[b][g];
           end
         end
         o_llr_wr_row[b][l]  <= row;

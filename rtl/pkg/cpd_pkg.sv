@@ -107,8 +107,13 @@ package cpd_pkg;
   localparam int CORR_IDX     = 8;
   localparam int MAX_ITER     = 8;
   localparam int ITER_W       = 4;
+  localparam int MU_W         = 12;
 
   typedef logic [MET_ENTRIES-1:0][MET_W-1:0] metric_table_t;
+
+  typedef logic signed [LLR_W-1:0] llr_t;
+  typedef logic signed [SM_W-1:0] sm_t;
+  typedef logic signed [MU_W-1:0] mu_t;
 
   // max* correction, indexed by |a - b|, zero from 8 on
   function automatic logic [1:0] maxstar_corr(input logic [15:0] diff);
@@ -120,6 +125,19 @@ package cpd_pkg;
       default:                           corr = 2'd0;
     endcase
     return corr;
+  endfunction
+
+  // Saturation of recursion sums and extrinsic differences
+  function automatic sm_t sat_sm(input logic signed [MU_W:0] value);
+    if (value > (MU_W + 1)'(SM_MAX)) return sm_t'(SM_MAX);
+    if (value < (MU_W + 1)'(SM_MIN)) return sm_t'(SM_MIN);
+    return sm_t'(value);
+  endfunction
+
+  function automatic llr_t sat_llr(input logic signed [MU_W+1:0] value);
+    if (value > (MU_W + 2)'(LLR_MAX)) return llr_t'(LLR_MAX);
+    if (value < -(MU_W + 2)'(LLR_MAX)) return llr_t'(-LLR_MAX);
+    return llr_t'(value);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -187,6 +205,11 @@ package cpd_pkg;
   localparam int DB_ADDR_W  = 8;
   localparam int DB_RD_LAT  = 2;
 
+  // Decision words, one per engine and window pair
+  localparam int DEC_WORD_W      = 2 * WIN_LEN;
+  localparam int DEC_SEG_WORDS   = (DEC_BITS_MAX / ENGINES + DEC_WORD_W - 1) / DEC_WORD_W;
+  localparam int DEC_WORD_ADDR_W = $clog2(DEC_SEG_WORDS);
+
   typedef struct packed {
     logic                   dbuf;
     logic                   crc_ok;
@@ -225,6 +248,19 @@ package cpd_pkg;
     logic                  crc_ok;
     rec_type_e             rec_type;
   } status_beat_t;
+
+  // ---------------------------------------------------------------------------
+  // Acquisition settings
+  // ---------------------------------------------------------------------------
+  localparam int ACQ_DET_MIN_W  = 12;
+  localparam int ACQ_MUL_W      = 8;
+  localparam int ACQ_SYNC_WIN_W = 10;
+
+  localparam logic [ACQ_DET_MIN_W-1:0]  ACQ_DET_MIN_RESET     = 12'd32;
+  localparam logic [ACQ_MUL_W-1:0]      ACQ_DET_BG_MUL_RESET  = 8'd16;
+  localparam logic [ACQ_MUL_W-1:0]      ACQ_SYNC_FLOOR_RESET  = 8'd116;
+  localparam logic [ACQ_MUL_W-1:0]      ACQ_SYNC_BG_MUL_RESET = 8'd14;
+  localparam logic [ACQ_SYNC_WIN_W-1:0] ACQ_SYNC_WIN_RESET    = 10'd400;
 
   // ---------------------------------------------------------------------------
   // AXI widths
