@@ -439,10 +439,9 @@ its specified operating range.
   unit bench (`test-ctl-start-drain`), and the model counts a codeword
   complete by NCO windows, so the two could differ at that edge.
 - About 30,000 flops of the inner engines are pipeline copies (53 bits
-  over 15 stages and 176 bits over 6 stages in each engine), the outer
-  write crossbar repeats its bank compare in every lane, and the saturation
-  functions and the step and slot widths of the outer decoder are defined
-  in more than one file.
+  over 15 stages and 176 bits over 6 stages in each engine). The nominal
+  NCO rate is defined three times (cpd_acq_pkg, cpd_track and
+  cpd_ctl_pkg), and `SPAN` in both cpd_inner_branch and cpd_inner_ext.
 - The time of a whole CI run on 2 cores is over the 120-minute limit on
   the shared machine after two attempts at it (see Testing), and it was not
   measured on an idle machine.
@@ -488,6 +487,4 @@ its specified operating range.
 - User data equal to the scrambling sequence would still produce a long run
   of one PPM symbol in the payload.
 - The cover points are written out both in the top-level testbench and in
-  the unit benches that hit them (count buffers, control, sequencer), and
-  the default of ACQ_SYNC.FLOOR is defined in both cpd_acq_pkg and
-  cpd_ctl_pkg.
+  the unit benches that hit them (count buffers, control, sequencer).
