@@ -427,13 +427,16 @@ its specified operating range.
 - The watch set of `make acq-acceptance` is one fixed run a case, and its
   M=32, ns=12 cases never carry an event past a window's open slot. That
   path is tested only by `test-ingest-carry_sat` and `test-ingest-watch`.
-- The constrained-random scenarios do not yet draw an ENABLE clear between
-  bursts, ITER_MAX writes of 0 or 9 to 15, a refused FM_MODE write in the
-  MAX_M=64 build, a hard reset during traffic, more than one soft reset, a
-  header with three bit errors, or live acquisition, and a burst that is
-  not cut carries at most 4 codewords. In the model, a forced mode above
-  MAX_M gives no mode, where the specification keeps the old value; no
-  scenario writes one.
+- The constrained-random scenarios do not draw live acquisition. The third
+  draw (`test-top-rand3-*`) adds ENABLE writes between bursts, ITER_MAX
+  writes of 0 and 9 to 15, refused FM_MODE writes, a hard reset during
+  traffic, several soft resets and headers with three bit errors, and ran
+  at seeds 1 to 12 on the default build and 1 to 6 on the MAX_M=64 build,
+  not on the EN_ACQ=0 build. Only MAX_M=64 seeds 5 and 6 drew a three-error
+  header. Records before a hard reset are checked only as a prefix of the
+  expected list, so a record missing just before the reset is not caught,
+  and default seeds 11 and 12 leave 0 and 1 records after their soft
+  resets.
 - No top-level scenario places a new burst start on the last beat of a
   codeword. The decision cycle of an early end is tested in the control
   unit bench (`test-ctl-start-drain`), and the model counts a codeword
