@@ -399,7 +399,8 @@ initial state, the cover points and the acquisition watch set.
        cpd_ingest, which are those of the 4 windows before the window it
        loads. No document gave that number, and the model took every symbol
        completed before the start window into the old frame. A start 1 to 4
-       windows after a codeword's last slot truncated that codeword where
+       windows after a codeword's last slot (guard slots included)
+       truncated that codeword where
        the model decoded it, and forced bursts with a gap under 5 windows
        lost the last codeword of the burst before them.
      - Moderate

@@ -467,10 +467,11 @@ HEADER.
 * Whether a burst that meets a new start had completed is decided from the
   outputs of cpd_cwbuf one cycle after the frame pulse of a forced start and
   two cycles after a preset, once the old frame's last beats have arrived.
-  A codeword counts as received only when its last data slot completes in
-  window W − 5 or earlier, where W is the window that the start loads (the
-  start time S of a forced start, the window of the preset). The data slots
-  of windows W − 4 to W − 1 are discarded inside cpd_ingest.
+  A codeword counts as received only when its last slot, guard slots
+  included, completes in window W − 5 or earlier, where W is the window that
+  the start loads (the start time S of a forced start, the window of the
+  preset). The slots of windows W − 4 to W − 1 are discarded inside
+  cpd_ingest.
   A burst whose last declared codeword completes by then ends normally, and
   the start is a new burst.
 

@@ -186,11 +186,12 @@ After the end, o_field is Field None and no beat is emitted until the next
 start.
 
 A new start that loads the NCO for window W (S for a forced start, T for a
-preset) discards the data slots of the old frame that complete in windows
-W − 4 to W − 1, because they are still inside cpd_ingest. A symbol of the
-old frame whose last data slot completes in one of these windows never
-reaches cpd_cwbuf, so the codeword it belongs to is incomplete and is
-truncated. Only symbols whose last data slot completes in window W − 5 or
+preset) discards the slots of the old frame that complete in windows W − 4
+to W − 1, because they are still inside cpd_ingest. The last beat of a
+symbol waits for its guard slots, so a symbol of the old frame whose last
+slot, guard slots included, completes in one of these windows never
+reaches cpd_cwbuf, and the codeword it belongs to is incomplete and is
+truncated. Only symbols whose last slot completes in window W − 5 or
 earlier belong to the old frame. Forced bursts must therefore start at least
 5 windows (40 slots) after the last slot of the burst before them, to avoid
 losing its last codeword.
