@@ -6,14 +6,17 @@ MODEL_DIR   := dv/model
 MODEL_BUILD := $(BUILD_DIR)/model
 MODEL_TEST  := cd $(MODEL_DIR) && PYTHONDONTWRITEBYTECODE=1 PYTHONPATH=. $(PYTHON)
 
-TESTS += test-model-code test-model-llr test-model-siso test-model-decode test-model-dump
+TESTS += test-model-code test-model-llr test-model-siso test-model-decode test-model-dump \
+         test-model-frame-end
 
-.PHONY: test-model test-model-code test-model-llr test-model-siso test-model-decode test-model-dump model-cases
+.PHONY: test-model test-model-code test-model-llr test-model-siso test-model-decode test-model-dump \
+        test-model-frame-end model-cases
 
 # -----------------------------------------------------------------------------
 # Self-tests
 # -----------------------------------------------------------------------------
-test-model: test-model-code test-model-llr test-model-siso test-model-decode test-model-dump
+test-model: test-model-code test-model-llr test-model-siso test-model-decode test-model-dump \
+            test-model-frame-end
 
 test-model-code:
 	$(MODEL_TEST) tests/test_code.py
@@ -29,6 +32,9 @@ test-model-decode:
 
 test-model-dump:
 	$(MODEL_TEST) tests/test_dump.py
+
+test-model-frame-end:
+	$(MODEL_TEST) tests/test_frame_end.py
 
 # -----------------------------------------------------------------------------
 # Standard SISO unit-test cases

@@ -24,6 +24,8 @@ FRAME_SLOTS    = 20
 HEADER_SYMS    = code.HEADER_BITS * code.HEADER_REPEAT
 PAD_SYMS       = code.PAD_SYMS
 LOOP_DELAY     = 4
+DISCARD_WINS   = 4
+BEAT_SLOTS     = 8
 C_LIMIT        = 1 << 20
 I_LIMIT        = 1 << 22
 I_FRACTION     = 8
@@ -92,14 +94,24 @@ def loop_shifts(settings, stage, locked, length_shift):
 # -----------------------------------------------------------------------------
 @dataclass
 class Symbol:
-    index:     int
-    field:     int
-    length:    int
-    data:      int
-    counts:    np.ndarray
-    tsum:      np.ndarray
-    end_cycle: int = -1
-    seq:       int = -1
+    index:      int
+    field:      int
+    length:     int
+    data:       int
+    counts:     np.ndarray
+    tsum:       np.ndarray
+    end_cycle:  int = -1
+    seq:        int = -1
+    beat_cycle: int = -1
+    data_cycle: int = -1
+
+    def slots_done(self, position, cycle):
+        """Note the windows of the first beat and of the last data slot."""
+        done = position >> 24
+        if self.beat_cycle < 0 and done >= BEAT_SLOTS:
+            self.beat_cycle = cycle
+        if self.data_cycle < 0 and done >= self.data:
+            self.data_cycle = cycle
 
     def guard_sum(self):
         return int(self.counts[self.data:].sum())
@@ -145,6 +157,7 @@ class Frame:
     sync_symbols:  list = field(default_factory=list)
     frame_cycle:   int = -1
     payload_cycle: int = -1
+    partial_beat:  int = -1
 
 
 # -----------------------------------------------------------------------------
@@ -206,9 +219,16 @@ class FrameRunner:
         follow the lead-in until sync.window() returns "frame", which makes
         the next symbol to begin header symbol 0, or "miss", which ends the
         frame.
+
+        A frame cut by a new start keeps only the symbols whose last data
+        slot completes at least DISCARD_WINS + 1 windows before end_cycle,
+        the window that the start loads. The slots of the later windows are
+        still inside cpd_ingest when the start flushes it.
         """
         cfg = self.settings
         frame = Frame(start=start)
+        cut = end_cycle - DISCARD_WINS if end_reason == STOP_START else None
+        flushed = None
         phi = min(phase, PHASE_MAX)
         integral_nco = 0
         integral = 0
@@ -277,6 +297,8 @@ class FrameRunner:
             if seq in pending:
                 correction, integral_nco = pending.pop(seq)
             phi = phi + rate + (integral_nco >> I_FRACTION) - correction
+            if current is not None:
+                current.slots_done(phi, cycle)
             completed = None
             if phi >= length * ONE_SLOT:
                 phi -= length * ONE_SLOT
@@ -289,10 +311,19 @@ class FrameRunner:
                 following = None
                 seq += 1
                 if current is not None:
+                    current.slots_done(phi, cycle)
                     index = current.index
                     if current.field == FIELD_PAYLOAD and frame.payload_cycle < 0:
                         frame.payload_cycle = cycle + 1
                 length = current.length if current is not None else FRAME_SLOTS
+
+            # A symbol whose data slots are all out when the cut comes still
+            # belongs to the old frame, even with its guard slots incomplete.
+            if completed is None and cut is not None and cycle == end_cycle - 1 and \
+                    current is not None and 0 <= current.data_cycle < cut:
+                completed = current
+                completed.end_cycle = cycle
+                completed.seq = seq
             cycle += 1
 
             if current is None:
@@ -301,6 +332,12 @@ class FrameRunner:
                 return frame
 
             if completed is None or completed.field == FIELD_LEAD:
+                continue
+
+            # flushed at the new start
+            if cut is not None and completed.data_cycle >= cut:
+                if flushed is None:
+                    flushed = completed
                 continue
 
             # symbol done
@@ -349,6 +386,7 @@ class FrameRunner:
             if los_end is not None and completed.seq + 1 >= los_end:
                 frame.stop, frame.stop_cycle = STOP_LOS, cycle
                 frame.stop_symbol = completed.index
+                frame.partial_beat = self._partial_beat(current, cycle)
                 return frame
 
             if self.controller.symbol_done(frame, completed):
@@ -356,7 +394,19 @@ class FrameRunner:
                 return frame
 
         frame.stop, frame.stop_cycle = end_reason, end_cycle
+        if cut is not None:
+            partial = flushed
+            if partial is None and current is not None and current.end_cycle < 0:
+                partial = current
+            frame.partial_beat = self._partial_beat(partial, cut)
         return frame
+
+    @staticmethod
+    def _partial_beat(symbol, limit):
+        """Window of the first beat of an unfinished payload symbol, if it is out."""
+        if symbol is None or symbol.field != FIELD_PAYLOAD:
+            return -1
+        return symbol.beat_cycle if 0 <= symbol.beat_cycle < limit else -1
 
     def _next_symbol(self, index, frame, payload_length):
         if index < HEADER_SYMS:

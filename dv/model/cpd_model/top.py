@@ -522,7 +522,10 @@ class Scenario:
                 cw.estimate = estimate
                 cw.counts = counts
                 codewords.append(cw)
-            if complete < count and frame.stop in (rx.STOP_LOS, rx.STOP_START):
+            # A start that flushes the last pad symbol falls in the pad, which
+            # abandons the burst with no record.
+            in_pad = len(frame.symbols) < rx.HEADER_SYMS + rx.PAD_SYMS
+            if complete < count and frame.stop in (rx.STOP_LOS, rx.STOP_START) and not in_pad:
                 index = complete
                 start_cycle = payload[index * per - 1].end_cycle + 1 if index else \
                     frame.symbols[rx.HEADER_SYMS + rx.PAD_SYMS - 1].end_cycle + 1
