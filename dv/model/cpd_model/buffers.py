@@ -91,6 +91,7 @@ class Codeword:
     end:        int
     complete:   bool
     iterations: int = 8
+    claims:     int = 2
     accept:     int = -1
     halves:     list = field(default_factory=list)
     accepted:   bool = False
@@ -198,22 +199,25 @@ def simulate(codewords, event_records, max_m, out_rate=1.0, holds=(), out_beats=
     """Find drops and the record order from a coarse timing of the flow.
 
     codewords are Codeword objects in arrival order, with start, mid (first
-    beat of segment 8) and end cycles. event_records is a list of
-    (cycle, key) for header errors and truncations. out_rate is the tready
-    probability and holds a list of (from, to) cycles with tready low.
-    out_beats(key) gives the beats of a record. The margin is the smallest
-    distance in cycles between a half-buffer release and a claim that
-    needed it. An outcome closer than a few hundred cycles depends on
-    decoder timing that this model does not hold.
+    beat of segment 8) and end cycles. A partial codeword makes only as many
+    claims as its beats allow (claims), and none from the cycle of its abort
+    on. event_records is a list of (cycle, key) for header errors and
+    truncations. out_rate is the tready probability and holds a list of
+    (from, to) cycles with tready low. out_beats(key) gives the beats of a
+    record. The margin is the smallest distance in cycles between a
+    half-buffer release and a claim that needed it. An outcome closer than a
+    few hundred cycles depends on decoder timing that this model does not
+    hold.
     """
     machine = _Machine(codewords, out_rate, list(holds), out_beats)
     arrivals = []
     for index, cw in enumerate(codewords):
-        arrivals.append((cw.start, 1, "claim", index))
-        if halves_needed(cw.m_code, max_m) == 2:
-            arrivals.append((cw.mid, 1, "claim", index))
         # acceptance, the cycle after the last beat, ahead of the estimate
         accept = cw.end if cw.accept < 0 or not cw.complete else cw.accept
+        claims = [cw.start, cw.mid][:min(cw.claims, halves_needed(cw.m_code, max_m))]
+        for cycle in claims:
+            if cw.complete or cycle < accept:
+                arrivals.append((cycle, 1, "claim", index))
         arrivals.append((accept, 0, "end" if cw.complete else "abort", index))
     for cycle, key in event_records:
         arrivals.append((cycle, 2, "event", key))

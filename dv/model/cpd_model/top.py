@@ -529,10 +529,16 @@ class Scenario:
                 index = complete
                 start_cycle = payload[index * per - 1].end_cycle + 1 if index else \
                     frame.symbols[rx.HEADER_SYMS + rx.PAD_SYMS - 1].end_cycle + 1
+
+                # claims at the first beats of symbols 0 and per/2 that arrived
+                rest = payload[index * per:]
+                beats = [symbol.beat_cycle + 1 for symbol in rest[:per // 2 + 1:per // 2]]
+                if len(rest) in (0, per // 2) and frame.partial_beat >= 0:
+                    beats.append(frame.partial_beat + 1)
                 cw = buffers.Codeword(
                     burst=number, number=index, m_code=m_code, rate_code=rate_code,
-                    start=start_cycle, mid=start_cycle + 1, end=frame.stop_cycle,
-                    complete=False)
+                    start=start_cycle, mid=beats[-1] if beats else start_cycle,
+                    end=frame.stop_cycle, complete=False, claims=len(beats))
                 codewords.append(cw)
                 key = ("trunc", number, index)
                 events.append((frame.stop_cycle + 2, key))

@@ -6,6 +6,7 @@ import unittest
 
 import numpy as np
 
+from cpd_model import buffers
 from cpd_model import code
 from cpd_model import rx
 
@@ -153,6 +154,57 @@ class DiscardTest(unittest.TestCase):
         kept = sum(1 for number in range(PER - 8, PER)
                    if payload_end(phase, False, number, False) <= end - 4)
         self.assertEqual(len(payload(frame)), PER - 8 + kept)
+
+
+# ------------------------------------------------------------------------------
+# Claims of a partial codeword
+# ------------------------------------------------------------------------------
+def beats(key):
+    return 1
+
+
+def codeword(burst, number, start, mid, end, complete=True, claims=2):
+    return buffers.Codeword(burst=burst, number=number, m_code=2, rate_code=1, start=start,
+                            mid=mid, end=end, complete=complete, iterations=8,
+                            accept=end if complete else -1, claims=claims)
+
+
+class ClaimTest(unittest.TestCase):
+
+    def flow(self, partial):
+        # Two-half M=64 codewords. The partial codeword of burst 0 is aborted at
+        # cycle 30,000, and burst 1 needs all four half-buffers after it.
+        words = [codeword(0, 0, 1000, 6000, 11000), partial,
+                 codeword(1, 0, 60000, 65000, 70000), codeword(1, 1, 70001, 75000, 80000)]
+        return words, buffers.simulate(words, [], 128, out_beats=beats)
+
+    def test_no_claim_without_beat(self):
+        words, flow = self.flow(codeword(0, 1, 30000, 30000, 30000, False, claims=0))
+        self.assertEqual(flow.dropped, [])
+        self.assertEqual([cw.halves for cw in words], [[0, 1], [], [2, 3], [0, 1]])
+
+    def test_no_claim_from_abort_on(self):
+        words, flow = self.flow(codeword(0, 1, 30000, 30001, 30000, False))
+        self.assertEqual(flow.dropped, [])
+        self.assertEqual(words[1].halves, [])
+        self.assertEqual(words[2].halves, [2, 3])
+
+    def test_claims_before_abort_are_freed(self):
+        words, flow = self.flow(codeword(0, 1, 12000, 20000, 30000, False, claims=2))
+        self.assertEqual(flow.dropped, [])
+        self.assertEqual(words[2].halves, [2, 3])
+        self.assertEqual(words[3].halves, [0, 1])
+
+    def test_first_claim_only(self):
+        # one claim, then the abort returns the pointer to its half-buffer
+        words, flow = self.flow(codeword(0, 1, 12000, 20000, 30000, False, claims=1))
+        self.assertEqual(flow.dropped, [])
+        self.assertEqual(words[2].halves, [2, 3])
+
+    def test_accepted_order(self):
+        words, flow = self.flow(codeword(0, 1, 30000, 30000, 30000, False, claims=0))
+        self.assertEqual([key for key in flow.order if key[0] == "cw"],
+                         [("cw", 0), ("cw", 2), ("cw", 3)])
 
 
 if __name__ == "__main__":
