@@ -60,7 +60,8 @@ TOP_SCENARIOS += acq-ppm-minus50 acq-ppm-0 acq-ppm-plus50 acq-slip-plus acq-slip
 # lastbeat-: a burst start around the end of a codeword; acq-header-maxm-:
 # M=128 headers through acquisition on the MAX_M = 64 build (verification chapter)
 TOP_SCENARIOS += lastbeat-m16-mid-forced lastbeat-m64-mid-forced lastbeat-m16-end-forced \
-                 lastbeat-m64-end-forced acq-header-maxm-128 acq-header-maxm-128-payload \
+                 lastbeat-m64-end-forced lastbeat-m16-plus50-forced lastbeat-m16-minus50-forced \
+                 acq-header-maxm-128 acq-header-maxm-128-payload \
                  lastbeat-m16-live-cut lastbeat-m16-live-kept
 
 TESTS += $(addprefix test-top-,$(TOP_SCENARIOS) $(TOP_LONG))
