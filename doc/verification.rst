@@ -303,15 +303,35 @@ M=16 burst. It takes 25 codewords, because a preset falls only at the end of
 a 416-window fold epoch, counted from the first payload symbol, and the link
 offsets of 2.0 and 5.8 ppm move E onto one.
 
-The model takes every symbol completed before the start window into the old
-frame, so it decodes the codeword from a start in E+1 on. The RTL discards
-at the start the beats that have not yet left cpd_ingest, as the timing
-chapter says, and keeps the codeword only from a start in E+5 on, at M=16
-and at M=64 alike. The scenarios with a start in E+1 or E+2 are therefore
-listed in dv/known_failures.txt until the specification fixes that edge in
-windows. In -m64-mid-forced the model also drops the burst after the start
-in E+1: the truncated codeword that follows the edge has no beat, yet claims
-its two half-buffers after its own abort and keeps them.
+The model applies the discard of the Slot Assignment chapter (End of a
+frame). A start that loads the NCO for window W keeps in the old frame only
+the symbols whose last data slot completes in window W − 5 or earlier. The
+truncated codeword that follows a kept codeword has no beat, so it claims no
+half-buffer and the burst after it is decoded.
+test-top-lastbeat-m16-plus50-forced and -minus50-forced run the link at +50
+and −50 ppm and start the next burst 4 and then 5 windows after the last
+data slot of codeword 1. The starts of each forced scenario, counted in
+windows after the last data slot of the edge codeword, and the results are
+given in the following table.
+
+=============================== =========== ===================================
+Scenario                        Starts      Result
+=============================== =========== ===================================
+lastbeat-m16-mid-forced         0, 0, 1, 3  Pass, all truncated
+lastbeat-m64-mid-forced         1, 2, 3, 4  Pass, all truncated
+lastbeat-m16-end-forced         1, 1, 3     Pass, all truncated
+lastbeat-m64-end-forced         2, 3, 4     Pass, all truncated
+lastbeat-m16-plus50-forced      4, 5        Pass, truncated and then decoded
+lastbeat-m16-minus50-forced     4, 5        Fails at 5, where the RTL truncates
+=============================== =========== ===================================
+
+At +50 ppm the last data slot and the last guard slot of the edge symbol
+complete in one window. At −50 ppm with the start in W, the last data slot
+completes in W − 5 and the last guard slot in W − 4. The model keeps that
+codeword as the chapter states, and the RTL truncates it (record 3), which
+agrees with the rule that the last beat of a symbol waits for its guard
+slots. The scenario is listed in dv/known_failures.txt until the
+specification and the RTL agree on that edge.
 
 test-top-acq-header-maxm-128 runs the MAX_M = 64 build through acquisition
 with two headers of M=128, one of them with a corrected bit, and then a good
