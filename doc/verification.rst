@@ -331,7 +331,9 @@ completes in W − 5 and the last guard slot in W − 4. The model keeps that
 codeword as the chapter states, and the RTL truncates it (record 3), which
 agrees with the rule that the last beat of a symbol waits for its guard
 slots. The scenario is listed in dv/known_failures.txt until the
-specification and the RTL agree on that edge.
+specification and the RTL agree on that edge. test-top-lastbeat-m16-live-cut
+and -live-kept, whose presets fall in the window of the codeword's last slot
+and one window later, expect the codeword truncated and pass.
 
 test-top-acq-header-maxm-128 runs the MAX_M = 64 build through acquisition
 with two headers of M=128, one of them with a corrected bit, and then a good
