@@ -305,14 +305,17 @@ offsets of 2.0 and 5.8 ppm move E onto one.
 
 The model applies the discard of the Slot Assignment chapter (End of a
 frame). A start that loads the NCO for window W keeps in the old frame only
-the symbols whose last data slot completes in window W − 5 or earlier. The
-truncated codeword that follows a kept codeword has no beat, so it claims no
-half-buffer and the burst after it is decoded.
+the symbols whose last slot, guard slots included, completes in window
+W − 5 or earlier. The truncated codeword that follows a kept codeword has no
+beat, so it claims no half-buffer and the burst after it is decoded.
 test-top-lastbeat-m16-plus50-forced and -minus50-forced run the link at +50
 and −50 ppm and start the next burst 4 and then 5 windows after the last
-data slot of codeword 1. The starts of each forced scenario, counted in
-windows after the last data slot of the edge codeword, and the results are
-given in the following table.
+data slot of codeword 1. At +50 ppm the last data slot and the last guard
+slot of that symbol complete in one window, so the codeword is truncated
+and then decoded. At −50 ppm the last guard slot completes one window after
+the last data slot, so both starts truncate it. The starts of each forced
+scenario, counted in windows after the last data slot of the edge codeword,
+and the results are given in the following table.
 
 =============================== =========== ===================================
 Scenario                        Starts      Result
@@ -322,18 +325,13 @@ lastbeat-m64-mid-forced         1, 2, 3, 4  Pass, all truncated
 lastbeat-m16-end-forced         1, 1, 3     Pass, all truncated
 lastbeat-m64-end-forced         2, 3, 4     Pass, all truncated
 lastbeat-m16-plus50-forced      4, 5        Pass, truncated and then decoded
-lastbeat-m16-minus50-forced     4, 5        Fails at 5, where the RTL truncates
+lastbeat-m16-minus50-forced     4, 5        Pass, both truncated
 =============================== =========== ===================================
 
-At +50 ppm the last data slot and the last guard slot of the edge symbol
-complete in one window. At −50 ppm with the start in W, the last data slot
-completes in W − 5 and the last guard slot in W − 4. The model keeps that
-codeword as the chapter states, and the RTL truncates it (record 3), which
-agrees with the rule that the last beat of a symbol waits for its guard
-slots. The scenario is listed in dv/known_failures.txt until the
-specification and the RTL agree on that edge. test-top-lastbeat-m16-live-cut
-and -live-kept, whose presets fall in the window of the codeword's last slot
-and one window later, expect the codeword truncated and pass.
+test-top-lastbeat-m16-live-cut and -live-kept, whose presets fall in the
+window of the codeword's last slot and one window later, expect the
+codeword truncated. No scenario keeps a codeword at M=128, where the guard
+slots of a symbol span several windows.
 
 test-top-acq-header-maxm-128 runs the MAX_M = 64 build through acquisition
 with two headers of M=128, one of them with a corrected bit, and then a good

@@ -350,11 +350,11 @@ def follow(scenario, stream, events, specs, settings, fold_start, limit, restart
         preset = fold.run(fold_start, limit, settings, watch_end, burst_signal)
         if preset is None:
             break
-        # A preset that flushes the old frame's last data slots also finds
-        # its burst still in the payload.
+        # A preset that flushes the old frame's last slots also finds its
+        # burst still in the payload.
         preset.new = watch_end is not None and (
             watch_end >= preset.window or
-            watching.symbols[-1].data_cycle >= preset.window - rx.DISCARD_WINS)
+            watching.symbols[-1].end_cycle >= preset.window - rx.DISCARD_WINS)
         log.append(
             f"preset window {preset.window} hyp {preset.hyp} bin {preset.bin} rate"
             f" {preset.rate:08x} phase {preset.phase:08x} S {preset.signal} S1"

@@ -220,10 +220,11 @@ class FrameRunner:
         the next symbol to begin header symbol 0, or "miss", which ends the
         frame.
 
-        A frame cut by a new start keeps only the symbols whose last data
-        slot completes at least DISCARD_WINS + 1 windows before end_cycle,
-        the window that the start loads. The slots of the later windows are
-        still inside cpd_ingest when the start flushes it.
+        A frame cut by a new start keeps only the symbols whose last slot,
+        guard slots included, completes at least DISCARD_WINS + 1 windows
+        before end_cycle, the window that the start loads. The slots of the
+        later windows are still inside cpd_ingest when the start flushes it,
+        and a symbol's last beat waits for its guard slots.
         """
         cfg = self.settings
         frame = Frame(start=start)
@@ -317,13 +318,6 @@ class FrameRunner:
                         frame.payload_cycle = cycle + 1
                 length = current.length if current is not None else FRAME_SLOTS
 
-            # A symbol whose data slots are all out when the cut comes still
-            # belongs to the old frame, even with its guard slots incomplete.
-            if completed is None and cut is not None and cycle == end_cycle - 1 and \
-                    current is not None and 0 <= current.data_cycle < cut:
-                completed = current
-                completed.end_cycle = cycle
-                completed.seq = seq
             cycle += 1
 
             if current is None:
@@ -335,7 +329,7 @@ class FrameRunner:
                 continue
 
             # flushed at the new start
-            if cut is not None and completed.data_cycle >= cut:
+            if cut is not None and completed.end_cycle >= cut:
                 if flushed is None:
                     flushed = completed
                 continue

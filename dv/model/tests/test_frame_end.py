@@ -111,11 +111,11 @@ class DiscardTest(unittest.TestCase):
     def check_mid(self, preset):
         # codeword 0 of 2, cut by a start in window W
         for phase in self.PHASES[::3]:
-            edge = payload_end(phase, preset, PER - 1, False)
+            edge = payload_end(phase, preset, PER - 1, True)
             kept = run(2, edge + 5, phase, preset)
             self.assertEqual(kept.stop, rx.STOP_START)
             self.assertEqual(len(payload(kept)), PER)
-            self.assertTrue(all(s.data_cycle <= edge for s in payload(kept)))
+            self.assertTrue(all(s.end_cycle <= edge for s in payload(kept)))
             cut = run(2, edge + 4, phase, preset)
             self.assertEqual(cut.stop, rx.STOP_START)
             self.assertEqual(len(payload(cut)), PER - 1)
@@ -123,7 +123,7 @@ class DiscardTest(unittest.TestCase):
     def check_end(self, preset):
         # last declared codeword, which ends the burst only when it is kept
         for phase in self.PHASES[::3]:
-            edge = payload_end(phase, preset, PER - 1, False)
+            edge = payload_end(phase, preset, PER - 1, True)
             kept = run(1, edge + 5, phase, preset)
             self.assertEqual(kept.stop, rx.STOP_NORMAL)
             self.assertEqual(len(payload(kept)), PER)
