@@ -7,16 +7,16 @@ MODEL_BUILD := $(BUILD_DIR)/model
 MODEL_TEST  := cd $(MODEL_DIR) && PYTHONDONTWRITEBYTECODE=1 PYTHONPATH=. $(PYTHON)
 
 TESTS += test-model-code test-model-llr test-model-siso test-model-decode test-model-dump \
-         test-model-forced
+         test-model-forced test-model-frame-end
 
 .PHONY: test-model test-model-code test-model-llr test-model-siso test-model-decode test-model-dump \
-        test-model-forced model-cases
+        test-model-forced test-model-frame-end model-cases
 
 # -----------------------------------------------------------------------------
 # Self-tests
 # -----------------------------------------------------------------------------
 test-model: test-model-code test-model-llr test-model-siso test-model-decode test-model-dump \
-            test-model-forced
+            test-model-forced test-model-frame-end
 
 test-model-code:
 	$(MODEL_TEST) tests/test_code.py
@@ -35,6 +35,9 @@ test-model-dump:
 
 test-model-forced:
 	$(MODEL_TEST) tests/test_forced_mode.py
+
+test-model-frame-end:
+	$(MODEL_TEST) tests/test_frame_end.py
 
 # -----------------------------------------------------------------------------
 # Standard SISO unit-test cases
