@@ -43,8 +43,9 @@ This is release 1.0. It has every feature listed above, and the figures of
 the specification are given under Measured results with the make target
 that gave each. The misses are listed with their best figures under Known
 issues: the tracking error in 2 of 220 runs, hold at the fast corner of the
-count-buffer bank, three unfinished layouts, the gate-level checks of the
-whole design, which have not run, and the CI time on 2 cores. No known
+count-buffer bank, the unfinished layout of the inner extrinsic block, the
+top-level test of the synthesized netlist, which has not run, and the CI
+time on 2 cores. No known
 issue is a data corruption or a hang of the block in its specified
 operating range.
 
@@ -140,8 +141,8 @@ Accuracy figures are 10·log10(ns) at nb = 0.05 per slot.
 | False syncs in background-only bursts | at most 1 of 200 | 0 of 200 | `make acq-acceptance` |
 | New-preamble watch set (M = 16 to 128, ns = 1 to 12, nb = 0.05 and 0.2) | no false watch, every new burst found | 80 of 80 cases | `make acq-acceptance` |
 | RMS slot-phase error after lock, 1 ppm/s drift, 11 cases at 20 seeds each | at most 0.03 slot | 218 of 220 runs within, mean 0.008 to 0.016 a case; worst 0.041 (stress128, seed 6) and 0.039 (shortacq16, seed 4), every other case at most 0.029 | `make track-acceptance` |
-| Setup and hold slack of the joined cpd_top at 3.0 ns, slow corner, before placement | no negative slack | +860 ps setup, +32.6 ps hold, on the RTL before design review rows 25 to 31 | `make synth-top` |
-| Unit layouts at 3.0 ns, both corners | no negative slack, every net routed, no DRC | 9 layouts clean, the count-buffer bank −8.1 ps hold at the fast corner, 3 not finished | `make pnr`, `make pnr-report` |
+| Setup and hold slack of the joined cpd_top at 3.0 ns, slow corner, before placement | no negative slack | +860 ps setup, +32.6 ps hold | `make synth-top` |
+| Unit layouts at 3.0 ns, both corners | no negative slack, every net routed, no DRC | 11 layouts clean, the count-buffer bank −8.1 ps hold at the fast corner, cpd_inner_ext not finished | `make pnr`, `make pnr-report` |
 
 The tracking figures were measured on the release RTL. The acquisition
 figures were not rerun after this release's fixes to cpd_track and
@@ -217,53 +218,50 @@ not optimized across unit boundaries. The joined netlist is left at
 checks read it. `SYN_JOBS` (default 2) sets how many unit runs go side by
 side.
 
-The runs gave the figures below, on the RTL before the fixes of design
-review rows 25 to 31, which change cpd_ctl, cpd_track, cpd_cwbuf, cpd_dbuf,
-cpd_outer, cpd_inner_engine and the max* cell. A second run on the release
-RTL was stopped to leave memory for CI. Time and peak memory are those of Yosys,
-except for the joined cpd_top, where they are those of OpenSTA. The times
-were measured with two runs side by side on a machine shared with other
-jobs. Every timed run meets 3.0 ns. OpenSTA needs about 8.5 GB for the
-joined netlist. One timing run of this release was ended by the
-out-of-memory killer while layouts held most of the machine, and the figures
-are from the run after it.
+The runs gave the figures below on the release RTL, before the shared
+definitions moved into the packages. `make equiv` proved every module
+changed by that move equivalent to the synthesized text (see Testing).
+Time and peak memory are those of Yosys, except for the joined cpd_top,
+where they are those of OpenSTA. The times were measured with two runs side
+by side on a machine shared with two layouts and test runs. Every timed run
+meets 3.0 ns. The whole run took 11,812 s, most of it in cpd_acq and
+cpd_outer.
 
 | Run | Cells | Flops | Macros | Time (s) | Peak memory (MB) | Worst setup slack (ps) |
 |---|---|---|---|---|---|---|
-| cpd_ingest | 10,567 | 930 | | 155 | 185 | +1,614 |
-| cpd_track | 8,325 | 985 | | 80 | 176 | +1,654 |
-| cpd_acq | 132,081 | 11,136 | | 1,967 | 1,034 | +1,102 |
-| cpd_chest | 9,563 | 613 | | 88 | 178 | +1,817 |
-| cpd_cwbuf | 74,865 | 3,365 | 384 fakeram7_128x64 | 235 | 262 | +860 |
-| cpd_inner, engines as black boxes | 32,289 | | 46 fakeregfile_32x46 | 236 | 222 | not timed alone |
-| cpd_inner_engine, ENGINE = 0 | 63,061 | 6,630 | | 568 | 573 | +1,508 |
-| cpd_inner_engine, ENGINE = 1 (odd engines) | 61,862 | 6,630 | | 452 | 567 | +1,445 |
-| cpd_inner_engine, ENGINE = 2 (even engines) | 62,843 | 6,630 | | 402 | 569 | +1,479 |
-| cpd_inner_engine, ENGINE = 15 | 62,476 | 6,630 | | 444 | 569 | +1,505 |
-| cpd_outer | 525,104 | 75,396 | | 2,422 | 1,363 | +1,253 |
-| cpd_dbuf | 11,777 | 1,562 | 6 fakeregfile_64x64 | 72 | 178 | +1,410 |
-| cpd_seq | 1,745 | 377 | | 12 | 160 | +1,583 |
-| cpd_llrmem | 585,182 | 101,952 | | 1,723 | 939 | +1,761 |
-| cpd_ctl | 11,969 | 1,928 | | 68 | 181 | +1,705 |
-| cpd_top, units as black boxes | 1 | | | 10 | 167 | not timed alone |
-| cpd_top, joined | 2,401,940 | 304,633 | 436 | 619 | 8,456 | +860 |
+| cpd_ingest | 10,567 | 930 | | 86 | 186 | +1,614 |
+| cpd_track | 8,513 | 986 | | 44 | 176 | +1,750 |
+| cpd_acq | 132,081 | 11,136 | | 4,403 | 1,030 | +1,102 |
+| cpd_chest | 9,563 | 613 | | 51 | 178 | +1,817 |
+| cpd_cwbuf | 74,794 | 3,365 | 384 fakeram7_128x64 | 358 | 263 | +860 |
+| cpd_inner, engines as black boxes | 32,305 | | 46 fakeregfile_32x46 | 140 | 222 | not timed alone |
+| cpd_inner_engine, ENGINE = 0 | 58,794 | 6,630 | | 631 | 449 | +1,490 |
+| cpd_inner_engine, ENGINE = 1 (odd engines) | 58,826 | 6,630 | | 637 | 467 | +1,523 |
+| cpd_inner_engine, ENGINE = 2 (even engines) | 58,596 | 6,630 | | 732 | 467 | +1,521 |
+| cpd_inner_engine, ENGINE = 15 | 58,414 | 6,630 | | 737 | 467 | +1,480 |
+| cpd_outer | 475,931 | 75,396 | | 3,997 | 1,169 | +1,387 |
+| cpd_dbuf | 8,369 | 538 | 6 fakeregfile_64x64 | 43 | 175 | +1,159 |
+| cpd_seq | 1,745 | 377 | | 10 | 160 | +1,583 |
+| cpd_llrmem | 585,182 | 101,952 | | 1,640 | 945 | +1,761 |
+| cpd_ctl | 12,040 | 1,935 | | 60 | 182 | +1,672 |
+| cpd_top, units as black boxes | 12 | | | 8 | 173 | not timed alone |
+| cpd_top, joined | 2,290,237 | 303,617 | 436 | 534 | 8,088 | +860 (hold +32.6) |
 
 The worst path of the joined cpd_top is the same one as in cpd_cwbuf. The
-paths between units were timed for the first time in this release. The
 worst path leaving each unit is given in the table below.
 
 | From | To | Worst setup slack (ps) |
 |---|---|---|
-| cpd_inner, engine mode register | cpd_llrmem, lane storage | +1,448 |
-| cpd_track, NCO | cpd_acq, sync marker search | +1,591 |
-| cpd_seq, state | cpd_outer, interleaver state | +1,787 |
-| cpd_ctl, sync floor register | cpd_acq, sync threshold | +1,896 |
-| cpd_ingest, slot count | cpd_track, loop | +2,193 |
-| cpd_acq, state | cpd_ctl, counters | +2,223 |
+| cpd_inner, engine mode register | cpd_llrmem, lane storage | +1,415 |
+| cpd_track, NCO | cpd_acq, sync marker search | +1,601 |
+| cpd_seq, CRC rate register | cpd_dbuf, register file read address | +1,602 |
+| cpd_outer, decision word | cpd_dbuf, register file read address | +1,670 |
+| cpd_ctl, sync floor register | cpd_acq, sync threshold | +1,897 |
+| cpd_acq, state | cpd_ctl, counters | +2,191 |
 | cpd_dbuf, CRC done | cpd_cwbuf, half-buffer state | +2,231 |
-| cpd_cwbuf, descriptor pointer | cpd_cwbuf, read select (through the top level) | +2,293 |
-| cpd_outer, LLR read row | cpd_llrmem, lane read data | +2,359 |
-| cpd_llrmem, read data | cpd_outer, engine LLR register | +2,428 |
+| cpd_ingest, slot count | cpd_track, loop | +2,234 |
+| cpd_cwbuf, codeword accepted | cpd_ctl, counters | +2,258 |
+| cpd_llrmem, read data | cpd_outer, engine LLR register | +2,460 |
 | cpd_chest, estimate valid | cpd_cwbuf, descriptor | +2,629 |
 
 Storage against the plan's budget is given below.
@@ -312,6 +310,8 @@ The finished layouts are listed below (`make pnr LAYOUT=<name>`, then
 | cpd_inner_branch | 8,917 | 1,181 | 0.42 | +1,518.6 | +22.8 | +2,018.6 | +23.0 | 0 | 0 |
 | cpd_dbuf (6 macros) | 9,875 | 2,535 | 0.42 | +689.7 | +65.8 | +1,575.5 | +15.9 | 0 | 0 |
 | cpd_pnr_cw_bank (6 macros) | 2,324 | 2,443 | 0.42 | +2,055.5 | +36.7 | +2,220.8 | **−8.1** | 0 | 0 |
+| cpd_pnr_outer | 29,173 | 4,083 | 0.41 | +1,231.6 | +62.6 | +2,103.9 | +27.7 | 0 | 0 |
+| cpd_pnr_llr_bank | 35,158 | 5,160 | 0.42 | +1,181.4 | +62.6 | +1,794.6 | +26.8 | 0 | 0 |
 
 cpd_seq, cpd_chest, cpd_ctl and cpd_track were laid out from earlier RTL
 and were not run again: cpd_ctl and cpd_track have since had the fixes of
@@ -324,14 +324,17 @@ release after about 10,000 hold buffers on its input ports, is clean since
 it reads the engines' held decision words instead of keeping its own copy
 (design review row 30).
 
-Three layouts did not finish in this release. cpd_pnr_llr_bank (34,739
-cells) and cpd_pnr_outer (29,801 cells) were stopped in their first pass of
-detailed routing, after 80 minutes at 8.3 GB and after 30 minutes at
-5.9 GB, to leave memory for other runs. After global routing their worst
-setup slack at the slow corner was +1,157.3 ps and +1,162.7 ps; their hold
-slack and routed figures are not known. cpd_inner_ext (27,537
-cells, +1,119.0 ps after global routing) was in its first pass of detailed
-routing when this release was made.
+cpd_pnr_outer and cpd_pnr_llr_bank were laid out from the release RTL
+before the shared definitions moved into the packages, which `make equiv`
+proved equivalent for cpd_pnr_outer and every module below it. Their first
+runs, with one routing thread, were stopped in the first pass of detailed
+routing. The second runs used three and four threads and took 184 and
+201 minutes, with about 9 and 12 GB at the peak of detailed routing.
+
+One layout did not finish in this release. cpd_inner_ext (27,537 cells,
++1,119.0 ps after global routing) was in its first pass of detailed routing,
+with one thread, when the previous session ended, and there was no time for
+a second run in this one. Its hold slack and routed figures are not known.
 
 ### Netlist checks
 
@@ -367,12 +370,20 @@ on the shared machine. The Icarus X check with the rewritten cells took
 11.3 s and 691 MB to compile with the PDK cell modules. The hierarchical
 Verilator build with two-state flops and C++ at -O0 took 470 s of CPU time
 at a peak of 2.51 GB and runs 0.27 ms a cycle, where a flat build took
-509 s at 2.48 GB in one process. Scaled linearly to the 2.4 million cells
-of cpd_top, the X check needs about 10 GB and a few minutes, and the
-Verilator build about 5.5 hours of CPU time in steps of one block each,
-about 45 minutes with 8 jobs on an idle machine. A flat build would need
-about 60 GB in one process.
-Neither check has run on the joined cpd_top netlist (see Known issues).
+509 s at 2.48 GB in one process. A flat Verilator build of cpd_top would need about 60 GB in one process.
+
+`make netlist-xcheck-top` passed on the joined netlist of this release's
+`make synth-top` (2,290,237 cells). From unknown initial state, none of the
+10 control outputs of cpd_top (the AXI4-Lite ready, valid and response
+outputs and the AXI4-Stream valid, last and user outputs) was unknown in
+the 64 cycles after 16 to 19 cycles of reset. The run took 417 s of CPU time
+(7.5 minutes) at a peak of 6.7 GB.
+
+`make netlist-test-top` has not run on the joined netlist (see Known
+issues). Engines of one variant share a module, so the netlist holds
+1,585,705 distinct cells in 217 modules, 27 of them at 20,000 cells or
+more. Scaled from the inner engine, the hierarchical build needs about
+11,600 s of CPU time.
 
 ## Known issues
 
@@ -394,21 +405,18 @@ its specified operating range.
   rate error of about 5 ppm, which the final gains remove only over
   thousands of symbols. Removing either miss needs a change to the
   specified loop. These are the best figures.
-- The gate-level checks of the whole design have not run. The joined
-  cpd_top netlist of `make synth-top` was removed with its build folder
-  before `make netlist-xcheck-top` and `make netlist-test-top` could read
-  it, and a second synthesis run was stopped to leave memory for CI. From
-  the costs measured on one inner engine, the Icarus X check needs about
-  10 GB and the hierarchical Verilator build about 5.5 hours of CPU time
-  (about 45 minutes with 8 jobs on an idle machine), past the one hour
-  aimed at with 2 jobs.
-- The synthesis figures are from the RTL before the fixes of design review
-  rows 25 to 31 (see Synthesis).
+- The synthesized cpd_top has not passed a top-level test, which is a
+  miss. `make netlist-test-top` did not run in this release, because the
+  joined netlist was ready only after the layouts had held most of the
+  machine's memory for three hours, and its build, estimated at about
+  11,600 s of CPU time, did not fit beside the final CI run. In the
+  previous release the netlist was lost with its build folder. The reset X
+  check of the same netlist passes (`make netlist-xcheck-top`).
 - Layout is incomplete (see Layout). The count-buffer bank misses hold at
-  the fast corner by 8.1 ps after two attempts. The LLR bank and the outer
-  engine were stopped in detailed routing, and the inner extrinsic block
-  was still in it when this release was made. The layouts of cpd_seq,
-  cpd_chest, cpd_ctl and cpd_track are of earlier RTL.
+  the fast corner by 8.1 ps after two attempts, and the inner extrinsic
+  block (cpd_inner_ext) has no finished layout after one run that was
+  still in detailed routing when the previous session ended. The layouts
+  of cpd_seq, cpd_chest, cpd_ctl and cpd_track are of earlier RTL.
 - Paths that cross units without a register are timed only before
   placement: the LLR read crossbar from cpd_llrmem's output register to the
   outer engines (48 positions, a lane picked once, then 16:1 an engine),
