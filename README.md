@@ -445,10 +445,15 @@ its specified operating range.
   expected list, so a record missing just before the reset is not caught,
   and default seeds 11 and 12 leave 0 and 1 records after their soft
   resets.
-- No top-level scenario places a new burst start on the last beat of a
-  codeword. The decision cycle of an early end is tested in the control
-  unit bench (`test-ctl-start-drain`), and the model counts a codeword
-  complete by NCO windows, so the two could differ at that edge.
+- A new burst start discards the slots of the 4 windows before the window
+  it loads, which are still inside cpd_ingest (design review row 32). A
+  codeword whose last slot, guard slots included, completes in those
+  windows is reported truncated, so forced bursts must start at least 5
+  windows (40 slots) after the last slot of the burst before them to keep
+  its last codeword. The edge is tested at M=16 and M=64 at nominal rate
+  and at ±50 ppm at M=16 (`test-top-lastbeat-*`). No scenario keeps a
+  codeword at M=128 at that edge, where the guard slots of a symbol span
+  several windows.
 - About 30,000 flops of the inner engines are pipeline copies (53 bits
   over 15 stages and 176 bits over 6 stages in each engine). The nominal
   NCO rate is defined three times (cpd_acq_pkg, cpd_track and
