@@ -86,7 +86,12 @@ Targets outside CI: `make fer` (accuracy, about 30 minutes),
 80-case watch set), `make track-acceptance` (11 cases at 20 seeds each),
 `make top-macros` (a top-level scenario on the RAM macro mapping),
 `make top-random` (constrained-random top-level scenarios from a list of
-seeds, six of which run in CI as `test-top-rand-*` and `test-top-rand2-*`),
+seeds and one of three draws, eight of which run in CI as `test-top-rand-*`,
+`test-top-rand2-*` and `test-top-rand3-*`),
+`make equiv MODULE=<name> BASE=<commit>` (Yosys equivalence of one module
+against an earlier commit), `RAM_RDW=new` or `RAM_RDW=x` with its own
+`BUILD_DIR` (every bench on the RAM macro models with write-through or
+random read-during-write),
 `make synth`, `make pnr` and the netlist checks (`make netlist-xcheck`,
 `make netlist-test-top`). CI runs fixed subsets of the two acceptance runs
 instead: `test-acq-accept-subset` (seeds 1 to 8 of both sets), eight
