@@ -384,11 +384,15 @@ outputs and the AXI4-Stream valid, last and user outputs) was unknown in
 the 64 cycles after 16 to 19 cycles of reset. The run took 417 s of CPU time
 (7.5 minutes) at a peak of 6.7 GB.
 
-`make netlist-test-top` has not run on the joined netlist (see Known
+`make netlist-test-top` has not passed on the joined netlist (see Known
 issues). Engines of one variant share a module, so the netlist holds
 1,585,705 distinct cells in 217 modules, 27 of them at 20,000 cells or
 more. Scaled from the inner engine, the hierarchical build needs about
-11,600 s of CPU time.
+11,600 s of CPU time. One run with `NETLIST_JOBS=4`, beside a CI run and
+two layouts, was ended by the out-of-memory killer in Verilator's first
+pass over the whole netlist, at 16.4 GB after 302 s of CPU time, before any
+block was compiled. The first pass therefore needs more than 16 GB even
+though each block is compiled on its own.
 
 ## Known issues
 
@@ -411,12 +415,13 @@ its specified operating range.
   thousands of symbols. Removing either miss needs a change to the
   specified loop. These are the best figures.
 - The synthesized cpd_top has not passed a top-level test, which is a
-  miss. `make netlist-test-top` did not run in this release, because the
-  joined netlist was ready only after the layouts had held most of the
-  machine's memory for three hours, and its build, estimated at about
-  11,600 s of CPU time, did not fit beside the final CI run. In the
-  previous release the netlist was lost with its build folder. The reset X
-  check of the same netlist passes (`make netlist-xcheck-top`).
+  miss after two attempts. In the previous release the netlist was lost
+  with its build folder. In this one, the joined netlist was ready only
+  after the layouts had held most of the machine's memory for three hours,
+  and the one `make netlist-test-top` run was ended by the out-of-memory
+  killer at 16.4 GB in Verilator's first pass over the whole netlist. The
+  build is estimated at about 11,600 s of CPU time. The reset X check of
+  the same netlist passes (`make netlist-xcheck-top`).
 - Layout is incomplete (see Layout). The count-buffer bank misses hold at
   the fast corner by 8.1 ps after two attempts, and the inner extrinsic
   block (cpd_inner_ext) has no finished layout after one run that was
