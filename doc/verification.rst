@@ -595,38 +595,28 @@ follows the hard reset, and refused FM marks a burst whose FM_MODE write is
 refused. Cycles count the whole run, both sides of a hard reset and the
 drain included.
 
-==== ======== ============================================== ============================ ======== ===== ======
-Seed Build    Bursts (M, rate, codewords)                    Other items                  Cycles   CPU s Result
-==== ======== ============================================== ============================ ======== ===== ======
-1    default  128 header error, 16 1/2 x5, 128 1/3 x1 forced 1 soft reset, ENABLE         124,539  254   pass
-2    default  16 header error, 32 header error, 16 1/2 x4,                                113,724  217   pass
-              64 2/3 x1, 32 1/2 x1
-3    default  16 1/3 x1 forced, 32 2/3 x1, 16 1/2 x3, reset, hard reset                   85,916   168   pass
-              32 2/3 x1 refused FM
-4    default  16 1/2 x5, 32 1/3 x1, 64 2/3 x1, 32 1/2 x2                                 143,396  280   pass
-              forced
-5    default  16 1/2 x4, 16 2/3 x6 cut 2.78, 16 1/3 x1, 32   ITER_MAX 0                   109,344  223   pass
-              1/2 x1
-6    default  32 header error, 16 1/3 x7                                                  85,716   170   pass
-7    default  64 1/3 x2, 16 header error, 64 header error,   ITER_MAX 14                  159,128  300   pass
-              32 1/2 x5 refused FM
-8    default  32 header error, 128 2/3 x1, reset, 32 1/3 x1  hard reset                   60,645   117   pass
-9    default  32 1/3 x1 forced, 16 1/2 x3                    2 soft resets                57,177   104   pass
-10   default  16 2/3 x1, 16 2/3 x3, 16 1/2 x4, 16 1/3 x1                                  107,203  192   pass
-11   default  16 1/3 x8, 32 2/3 x2                           2 soft resets                123,719  226   pass
-12   default  16 2/3 x7 cut 0.5, 64 1/2 x1                   1 soft reset, ITER_MAX 11    45,488   85    pass
-1    max_m_64 32 1/2 x3, 64 2/3 x1 refused FM                2 soft resets                85,273   180   pass
-2    max_m_64 32 1/2 x18 cut 2.75 forced, 32 1/2 x5 refused                               148,785  215   pass
-              FM
-3    max_m_64 16 1/3 x4, 32 1/3 x1 forced, 128 header error, ITER_MAX 14                  99,453   201   pass
-              64 header error, 16 1/2 x2 forced
-4    max_m_64 64 header error, 32 1/2 x2, 16 2/3 x1, 16 1/2  2 soft resets, ITER_MAX 13   93,078   202   pass
-              x3
-5    max_m_64 16 1/3 x2, 64 2/3 x1 three-bit header, 32 1/2  hard reset, ENABLE, ITER_MAX  105,431  152   pass
-              x1 forced, 16 1/3 x2, reset, 16 2/3 x1          15
-6    max_m_64 64 1/3 x1 three-bit header, 16 2/3 x6 refused  ENABLE                       106,123  217   pass
-              FM
-==== ======== ============================================== ============================ ======== ===== ======
+==== ======== ==================================================================================== =============================== ========= ====== ======
+Seed Build    Bursts (M, rate, codewords)                                                          Other items                     Cycles    CPU s  Result
+==== ======== ==================================================================================== =============================== ========= ====== ======
+1    default  128 header error, 16 1/2 x5, 128 1/3 x1 forced                                       1 soft reset, ENABLE            124,539   254    pass
+2    default  16 header error, 32 header error, 16 1/2 x4, 64 2/3 x1, 32 1/2 x1                                                    113,724   217    pass
+3    default  16 1/3 x1 forced, 32 2/3 x1, 16 1/2 x3, reset, 32 2/3 x1 refused FM                  hard reset                      85,916    168    pass
+4    default  16 1/2 x5, 32 1/3 x1, 64 2/3 x1, 32 1/2 x2 forced                                                                    143,396   280    pass
+5    default  16 1/2 x4, 16 2/3 x6 cut 2.78, 16 1/3 x1, 32 1/2 x1                                  ITER_MAX 0                      109,344   223    pass
+6    default  32 header error, 16 1/3 x7                                                                                           85,716    170    pass
+7    default  64 1/3 x2, 16 header error, 64 header error, 32 1/2 x5 refused FM                    ITER_MAX 14                     159,128   300    pass
+8    default  32 header error, 128 2/3 x1, reset, 32 1/3 x1                                        hard reset                      60,645    117    pass
+9    default  32 1/3 x1 forced, 16 1/2 x3                                                          2 soft resets                   57,177    104    pass
+10   default  16 2/3 x1, 16 2/3 x3, 16 1/2 x4, 16 1/3 x1                                                                           107,203   192    pass
+11   default  16 1/3 x8, 32 2/3 x2                                                                 2 soft resets                   123,719   226    pass
+12   default  16 2/3 x7 cut 0.5, 64 1/2 x1                                                         1 soft reset, ITER_MAX 11       45,488    85     pass
+1    max_m_64 32 1/2 x3, 64 2/3 x1 refused FM                                                      2 soft resets                   85,273    180    pass
+2    max_m_64 32 1/2 x18 cut 2.75 forced, 32 1/2 x5 refused FM                                                                     148,785   215    pass
+3    max_m_64 16 1/3 x4, 32 1/3 x1 forced, 128 header error, 64 header error, 16 1/2 x2 forced     ITER_MAX 14                     99,453    201    pass
+4    max_m_64 64 header error, 32 1/2 x2, 16 2/3 x1, 16 1/2 x3                                     2 soft resets, ITER_MAX 13      93,078    202    pass
+5    max_m_64 16 1/3 x2, 64 2/3 x1 three-bit header, 32 1/2 x1 forced, 16 1/3 x2, reset, 16 2/3 x1 hard reset, ENABLE, ITER_MAX 15 105,431   152    pass
+6    max_m_64 64 1/3 x1 three-bit header, 16 2/3 x6 refused FM                                     ENABLE                          106,123   217    pass
+==== ======== ==================================================================================== =============================== ========= ====== ======
 
 Seed 10 first failed on a read of LOCK_THR, which its first draw expected
 at the reset value while its second draw writes 0xF98. That was a fault of

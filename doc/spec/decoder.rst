@@ -41,7 +41,7 @@ max*
 
 The two-input max* is
 
-   max*(a, b) = max(a, b) + CORR[min(|a − b|, 8)]
+   max*(a, b) = max(a, b) + CORR[min(\|a − b\|, 8)]
 
 with the correction table below, which is ln(1 + e^(−d/4)) in units of 1/4
 nat, rounded to the nearest integer and cut to zero from d = 8 on.
