@@ -160,9 +160,9 @@ the decoder arithmetic.
 
 Coverage over the unit tests and the default-build top-level scenarios is
 given below (`make coverage`, from the data of `make test`). The limits are
-90% of lines and 90% of branches for the design. The 24 lines missed are
-blocks whose only statement is a `return`, which Verilator counts as zero
-even when they run. Every cover point of the test plan is hit; the
+90% of lines and 90% of branches for the design. The 20 lines missed are
+`return` statements inside `case` items of functions, which Verilator counts
+as zero even when they run. Every cover point of the test plan is hit; the
 verification chapter lists the test that hits each.
 
 | Unit | Lines | Branches |
@@ -170,15 +170,15 @@ verification chapter lists the test that hits each.
 | acq | 100.0% | 97.4% |
 | chest | 100.0% | 100.0% |
 | common | 100.0% | 100.0% |
-| ctl | 97.1% | 98.1% |
+| ctl | 97.2% | 98.2% |
 | cwbuf | 97.0% | 100.0% |
 | dec | 96.4% | 100.0% |
 | ingest | 100.0% | 100.0% |
 | inner | 98.5% | 97.1% |
-| outer | 98.4% | 97.5% |
+| outer | 100.0% | 100.0% |
 | top | 100.0% | 100.0% |
 | track | 100.0% | 99.2% |
-| Design | 98.5% | 98.7% |
+| Design | 98.7% | 98.9% |
 
 `make formal` runs the proofs and bounded checks below. Every one passes.
 
