@@ -161,8 +161,8 @@ the decoder arithmetic.
 Coverage over the unit tests and the default-build top-level scenarios is
 given below (`make coverage`, from the data of `make test`). The limits are
 90% of lines and 90% of branches for the design. The 20 lines missed are
-`return` statements inside `case` items of functions, which Verilator counts
-as zero even when they run. Every cover point of the test plan is hit; the
+`return` statements of functions, which Verilator counts as zero even when
+they run. Every cover point of the test plan is hit; the
 verification chapter lists the test that hits each.
 
 | Unit | Lines | Branches |
