@@ -103,15 +103,13 @@ Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
 yices and bitwuzla, ccache, Python 3 with NumPy and SciPy, Icarus Verilog for the netlist checks,
 and the OpenROAD flow scripts for synthesis and layout.
 
-The last full `.ci/run` ran on the final state, apart from a later change
-to how the mutant runner reads its lists (checked by running mutant row 4),
-on an 8-core machine shared with a 2-core CI run, three layouts and a
-synthesis. Every step passed, and
-the run took 3,845 s: lint 166 s, test 3,000 s (172 passed, 0 failed, 7
-jobs, 12,507 s of CPU time), coverage 5 s, elab 86 s, formal 30 s and
-mutants 542 s (2,619 s of CPU time). The aim of about 30 minutes on 8 cores
-is therefore not shown, and the CPU times, taken at a load average of 10 to
-30, are higher than those of an idle machine.
+The last full `.ci/run` ran on the final state of the code, before the
+last documentation edits, on an 8-core machine shared with two layouts and,
+for its first 20 minutes, the netlist checks. Every step passed, and the
+run took 2,608 s: lint 71 s, test 1,994 s (185 passed, 0 failed, 7 jobs,
+11,645 s of CPU time), coverage 6 s, elab 85 s, formal 37 s and mutants
+404 s (28 killed, row 7 proved equivalent, rows 21 and 23 waived). The aim
+of about 30 minutes on 8 cores is therefore not shown on this machine.
 
 A run limited to 2 cores (taskset) on the same shared machine, on an
 earlier state of this release without the decision buffer, early-end and
