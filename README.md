@@ -306,7 +306,7 @@ The finished layouts are listed below (`make pnr LAYOUT=<name>`, then
 | cpd_seq | 1,887 | 248 | 0.49 | +1,419.9 | +5.3 | +1,634.4 | +23.1 | 0 | 0 |
 | cpd_chest | 9,139 | 1,139 | 0.40 | +1,369.5 | +24.1 | +2,172.4 | +28.7 | 0 | 0 |
 | cpd_ctl | 13,014 | 1,756 | 0.43 | +1,322.9 | +24.1 | +1,638.1 | +23.5 | 0 | 0 |
-| cpd_track | 9,450 | 1,188 | 0.44 | +1,462.6 | +16.1 | +1,751.4 | +20.5 | 0 | 0 |
+| cpd_track | 9,699 | 1,219 | 0.44 | +1,586.7 | +14.7 | +1,746.9 | +21.8 | 0 | 0 |
 | cpd_ingest | 12,037 | 1,493 | 0.44 | +1,294.9 | +47.1 | +2,134.1 | +28.4 | 0 | 0 |
 | cpd_pnr_acq_fold | 12,160 | 1,597 | 0.41 | +1,458.7 | +31.4 | +1,651.9 | +25.1 | 0 | 0 |
 | cpd_inner_recur | 1,054 | 137 | 0.43 | +540.8 | +8.2 | +1,238.1 | +28.4 | 0 | 0 |
@@ -316,9 +316,9 @@ The finished layouts are listed below (`make pnr LAYOUT=<name>`, then
 | cpd_pnr_outer | 29,173 | 4,083 | 0.41 | +1,231.6 | +62.6 | +2,103.9 | +27.7 | 0 | 0 |
 | cpd_pnr_llr_bank | 35,158 | 5,160 | 0.42 | +1,181.4 | +62.6 | +1,794.6 | +26.8 | 0 | 0 |
 
-cpd_seq, cpd_chest, cpd_ctl and cpd_track were laid out from earlier RTL
-and were not run again: cpd_ctl and cpd_track have since had the fixes of
-design review rows 25, 26, 28 and 29, which add a few registers and gates.
+cpd_track was laid out again from the release RTL. cpd_seq, cpd_chest and
+cpd_ctl were laid out from earlier RTL: cpd_ctl has since had the fixes of
+design review rows 25, 26 and 29, which add a few registers and gates.
 The count-buffer bank misses hold at the fast corner by 8.1 ps after two
 attempts (the first stopped at −172 ps in clock tree synthesis on the
 buffer cap); the repair runs at the slow corner only. This is listed as a
@@ -424,7 +424,7 @@ its specified operating range.
   the fast corner by 8.1 ps after two attempts, and the inner extrinsic
   block (cpd_inner_ext) has no finished layout after one run that was
   still in detailed routing when the previous session ended. The layouts
-  of cpd_seq, cpd_chest, cpd_ctl and cpd_track are of earlier RTL.
+  of cpd_seq, cpd_chest and cpd_ctl are of earlier RTL.
 - Paths that cross units without a register are timed only before
   placement: the LLR read crossbar from cpd_llrmem's output register to the
   outer engines (48 positions, a lane picked once, then 16:1 an engine),
