@@ -44,10 +44,9 @@ the specification are given under Measured results with the make target
 that gave each. The misses are listed with their best figures under Known
 issues: the tracking error in 2 of 220 runs, hold at the fast corner of the
 count-buffer bank, the unfinished layout of the inner extrinsic block, the
-top-level test of the synthesized netlist, which has not run, and the CI
-time on 2 cores. No known
-issue is a data corruption or a hang of the block in its specified
-operating range.
+top-level test of the synthesized netlist, which has not passed, and the
+CI time on 2 cores. No known issue is a data corruption or a hang of the
+block in its specified operating range.
 
 ## Layout
 
