@@ -245,7 +245,7 @@ cpd_outer.
 | cpd_dbuf | 8,369 | 538 | 6 fakeregfile_64x64 | 43 | 175 | +1,159 |
 | cpd_seq | 1,745 | 377 | | 10 | 160 | +1,583 |
 | cpd_llrmem | 585,182 | 101,952 | | 1,640 | 945 | +1,761 |
-| cpd_ctl | 12,040 | 1,935 | | 60 | 182 | +1,672 |
+| cpd_ctl | 13,079 | 1,763 | 0.43 | +1,293.5 | +26.2 | +1,618.6 | +23.1 | 0 | 0 |
 | cpd_top, units as black boxes | 12 | | | 8 | 173 | not timed alone |
 | cpd_top, joined | 2,290,237 | 303,617 | 436 | 534 | 8,088 | +860 (hold +32.6) |
 
@@ -315,9 +315,8 @@ The finished layouts are listed below (`make pnr LAYOUT=<name>`, then
 | cpd_pnr_outer | 29,173 | 4,083 | 0.41 | +1,231.6 | +62.6 | +2,103.9 | +27.7 | 0 | 0 |
 | cpd_pnr_llr_bank | 35,158 | 5,160 | 0.42 | +1,181.4 | +62.6 | +1,794.6 | +26.8 | 0 | 0 |
 
-cpd_track was laid out again from the release RTL. cpd_seq, cpd_chest and
-cpd_ctl were laid out from earlier RTL: cpd_ctl has since had the fixes of
-design review rows 25, 26 and 29, which add a few registers and gates.
+cpd_ctl and cpd_track were laid out again from the release RTL. cpd_seq
+and cpd_chest were laid out from earlier RTL.
 The count-buffer bank misses hold at the fast corner by 8.1 ps after two
 attempts (the first stopped at −172 ps in clock tree synthesis on the
 buffer cap); the repair runs at the slow corner only. This is listed as a
@@ -423,7 +422,7 @@ its specified operating range.
   the fast corner by 8.1 ps after two attempts, and the inner extrinsic
   block (cpd_inner_ext) has no finished layout after one run that was
   still in detailed routing when the previous session ended. The layouts
-  of cpd_seq, cpd_chest and cpd_ctl are of earlier RTL.
+  of cpd_seq and cpd_chest are of earlier RTL.
 - Paths that cross units without a register are timed only before
   placement: the LLR read crossbar from cpd_llrmem's output register to the
   outer engines (48 positions, a lane picked once, then 16:1 an engine),
