@@ -31,34 +31,20 @@ module cpd_fakeregfile_model #(
   // ---------------------------------------------------------------------------
   // Read port
   // ---------------------------------------------------------------------------
+`ifdef CPD_RAM_RDW_OPTION
+
+  // The two ports are taken to share one clock, as every wrapper connects
+  // them, so a collision is a read and a write at one edge. The word read
+  // then is the one written, or under CPD_RAM_RDW_X an unknown word, drawn
+  // afresh each time under two-state simulation.
+  logic collide;
+
+  assign collide = ren_in && wen_in && (raddr_in == waddr_in);
+
+  function automatic logic [WIDTH-1:0] collision_word();
 `ifdef CPD_RAM_RDW_NEW
-
-  // Write through. The two ports are taken to share one clock, as every
-  // wrapper connects them, so a collision is a read and a write at one edge.
-  logic collide;
-
-  assign collide = ren_in && wen_in && (raddr_in == waddr_in);
-
-  always_ff @(posedge rclk) begin
-    if (ren_in) begin
-      if (collide) begin
-        rdata_out <= (mem_r[raddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-      end else begin
-        rdata_out <= mem_r[raddr_in];
-      end
-    end
-  end
-
-`elsif CPD_RAM_RDW_X
-
-  // Unknown word on a collision, drawn afresh each time under two-state
-  // simulation
-  logic collide;
-
-  assign collide = ren_in && wen_in && (raddr_in == waddr_in);
-
-  function automatic logic [WIDTH-1:0] unknown_word();
-`ifdef VERILATOR
+    return (mem_r[raddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+`elsif VERILATOR
     logic [WIDTH-1:0] word;
     word = '0;
     for (int k = 0; k < WIDTH; k += 32) begin
@@ -72,11 +58,7 @@ module cpd_fakeregfile_model #(
 
   always_ff @(posedge rclk) begin
     if (ren_in) begin
-      if (collide) begin
-        rdata_out <= unknown_word();
-      end else begin
-        rdata_out <= mem_r[raddr_in];
-      end
+      rdata_out <= collide ? collision_word() : mem_r[raddr_in];
     end
   end
 
