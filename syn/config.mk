@@ -66,9 +66,10 @@ export POST_CTS_TCL           = $(SYN_ROOT)/syn/pnr_hold.tcl
 # -----------------------------------------------------------------------------
 # Per-layout settings
 # -----------------------------------------------------------------------------
-# The decision buffer's ports reach flops and macro pins through little logic,
-# and its hold repair runs on placement parasitics. A margin of 20 ps keeps the
-# repaired paths positive at the fast corner once the routed parasitics are in.
-ifeq ($(DESIGN_NAME),cpd_dbuf)
+# The decision buffer's and the count-buffer bank's ports reach flops and macro
+# pins through little logic, and their hold repair runs on placement
+# parasitics. A margin of 20 ps keeps the repaired paths positive at the fast
+# corner once the routed parasitics are in.
+ifneq ($(filter cpd_dbuf cpd_pnr_cw_bank,$(DESIGN_NAME)),)
 export HOLD_SLACK_MARGIN  = 20
 endif
