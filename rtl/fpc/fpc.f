@@ -1,0 +1,17 @@
+// =============================================================================
+// fpc.f : fine-pointing controller sources in compile order
+// =============================================================================
+
+// shared AXI4-Lite slave and the packages it reads
+rtl/pkg/cpd_pkg.sv
+rtl/ctl/cpd_ctl_pkg.sv
+rtl/ctl/cpd_ctl_axil.sv
+
+rtl/fpc/cpd_fpc_pkg.sv
+rtl/fpc/cpd_fpc_front.sv
+rtl/fpc/cpd_fpc_cent.sv
+rtl/fpc/cpd_fpc_law.sv
+rtl/fpc/cpd_fpc_mode.sv
+rtl/fpc/cpd_fpc_out.sv
+rtl/fpc/cpd_fpc_regs.sv
+rtl/fpc/cpd_fpc_top.sv
