@@ -19,5 +19,7 @@ Cannes-SCPPM Datasheet
    spec/control
    spec/formal
    interface
+   fpc/controller
+   fpc/interface
    verification
    design_review

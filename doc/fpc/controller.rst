@@ -59,16 +59,14 @@ in which the D-th sample is taken is the update's last cycle, and the next
 sample starts a new update. Samples are never back-pressured.
 
 A tick is what the engine processes. It is either an accepted update or a
-timeout tick. The timeout timer counts the cycles since the last tick. When
-TICK_TO cycles have passed since the last tick without an update
-completing, a timeout tick occurs in that cycle. The partial update is then
-discarded, and a sample taken in the timeout cycle is the first sample of
-the next update. An update that completes in the cycle the timeout would
-fire is a tick and suppresses the timeout. The timer starts at zero in the
-first cycle after a reset, so the first timeout can occur TICK_TO cycles
-after it. TICK_TO is at least 128 (smaller writes are stored as 128), so
-ticks of either kind are at least 128 cycles apart unless updates arrive
-faster.
+timeout tick. Let r be the cycle of the last tick, or the last cycle of a
+hard or soft reset if no tick has occurred since. A timeout tick occurs in
+the first cycle c after r with c - r ≥ TICK_TO, where TICK_TO is the value
+in use in cycle c, unless an update completes in that cycle, which is then
+the tick instead. The partial update is discarded at a timeout tick, and a
+sample taken in the timeout cycle is the first sample of the next update.
+TICK_TO is at least 128 (smaller writes are stored as 128), so ticks of
+either kind are at least 128 cycles apart unless updates arrive faster.
 
 The engine runs one tick at a time. It is busy for FPC_BUSY = 62 cycles
 after the cycle t of a tick, from t + 1 to t + 62. An update that completes
@@ -371,6 +369,16 @@ and only if a record's space is free. Otherwise it is dropped and counted
 records leave on o_tlm_* in order, the second beat with o_tlm_tlast. The
 beat layouts are given in the Fine-Pointing Controller Interface chapter.
 
+The FIFO's timing is fixed, so that drops follow from the stream's
+handshakes. A record is written in cycle t + 60 of its tick and can be
+presented from cycle t + 61. Whenever no beat is presented, or the
+presented beat is accepted, the next beat is presented in the following
+cycle if one is held: beat 1 of the record whose beat 0 was accepted, or
+else beat 0 of the oldest record. A record is held from its write until
+the handshake of its second beat, and a record written in a cycle in which
+8 records are held is dropped, counting a record whose second beat is
+accepted in that same cycle as held.
+
 Statistics. On every law update the squares e'_x^2 and e'_y^2 are added to
 two sums. After 2^STAT_W law updates (STAT_W = 0 to 16, larger values act
 as 16) the mean squares, sum >> STAT_W saturated to 32 bits, are latched
@@ -422,8 +430,9 @@ engine completes with its drive words. In its last cycle the front (sums,
 sample count, timer, the SPU and TICK_TO in use, which return to those of
 the active set), the law's states, base and v, the mode unit (IDLE, counts,
 spiral, the pending mode request), the statistics sums and every
-telemetry record not yet started on the stream are cleared. A record whose
-first beat has left completes with its second beat. A pending set stays
+telemetry record not yet presented on the stream are cleared. A record
+whose first beat is presented (o_tlm_tvalid high) or has left completes
+with both beats, because a presented beat cannot be withdrawn. A pending set stays
 pending and is taken again by the front at its next boundary.
 STATUS.SRST_BUSY is set while the soft reset lasts. The AXI4-Lite port is
 not reset by it. A sample in the first cycle after the soft reset is taken.
