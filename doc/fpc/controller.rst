@@ -324,10 +324,12 @@ shadow set. The pending set then takes effect in two steps:
    parameter of that tick. STATUS.COMMIT_PENDING is then cleared and
    STATUS.COMMIT_DONE is set.
 
-Every tick is thus accumulated and processed under one parameter set. A
-commit written while STATUS.COMMIT_PENDING is set is refused: the pending
-set is not changed, the write's response is OKAY and STATUS.COMMIT_REFUSED
-is set. The host waits for COMMIT_DONE before the next commit. The new
+Every tick is thus accumulated and processed under one parameter set. The
+pending set is made active in cycle t + 1 of that tick, and
+STATUS.COMMIT_PENDING reads 0 from cycle t + 2. A commit accepted while
+COMMIT_PENDING is set, up to and including cycle t + 1, is refused: the
+pending set is not changed, the write's response is OKAY and
+STATUS.COMMIT_REFUSED is set. The host waits for COMMIT_DONE before the next commit. The new
 TICK_TO counts from the boundary at which the front takes it, on the timer
 that is already running.
 
@@ -434,7 +436,12 @@ telemetry record not yet presented on the stream are cleared. A record
 whose first beat is presented (o_tlm_tvalid high) or has left completes
 with both beats, because a presented beat cannot be withdrawn. A pending set stays
 pending and is taken again by the front at its next boundary.
-STATUS.SRST_BUSY is set while the soft reset lasts. The AXI4-Lite port is
+STATUS.SRST_BUSY is set while the soft reset lasts.
+
+Every status bit, counter, statistics register and LAST register has taken
+the effects of a tick by cycle t + 63, so a read accepted when the engine
+has been idle since then returns values that depend only on the ticks
+before it. The AXI4-Lite port is
 not reset by it. A sample in the first cycle after the soft reset is taken.
 
 10 Engine Steps and Unit Interfaces
