@@ -10,7 +10,7 @@ PNR_CORES ?= 2
 # -----------------------------------------------------------------------------
 # Units under 40,000 cells are laid out whole. Larger units are laid out as
 # one replicated element with its control, from a wrapper in syn/.
-PNR_WHOLE    := cpd_chest cpd_seq cpd_ctl cpd_ingest cpd_track cpd_dbuf
+PNR_WHOLE    := cpd_chest cpd_seq cpd_ctl cpd_ingest cpd_track cpd_dbuf cpd_fpc_top
 PNR_ELEMENTS := cpd_pnr_inner cpd_pnr_outer cpd_pnr_llr_bank cpd_pnr_cw_bank cpd_pnr_acq_fold
 
 # One inner engine is past 40,000 cells, so its blocks are also laid out alone
@@ -30,7 +30,7 @@ PNR_FLIST_cpd_inner_branch := rtl/inner/inner.f
 PNR_FLIST_cpd_inner_recur  := rtl/inner/inner.f
 PNR_FLIST_cpd_inner_ext    := rtl/inner/inner.f
 
-pnr_files = $(abspath $(SYN_CORE) $(foreach item,$(or $(PNR_FLIST_$(1)),$(SYN_FLIST_$(1))),\
+pnr_files = $(abspath $(if $(filter cpd_fpc_top,$(1)),,$(SYN_CORE)) $(foreach item,$(or $(PNR_FLIST_$(1)),$(SYN_FLIST_$(1))),\
             $(if $(filter %.f,$(item)),$(call syn_expand,$(item)),$(item))))
 
 LAYOUT   ?= cpd_chest

@@ -34,8 +34,9 @@ SYN_FLIST ?= $(SYN_FLIST_$(DESIGN))
 syn_expand = $(foreach word,$(filter-out -f,$(shell sed -e 's://.*$$::' $(1))),$(if \
              $(filter %.f,$(word)),$(call syn_expand,$(word)),$(word)))
 
-# Unit lists leave out the package and the shared wrappers
-SYN_FILES = $(abspath $(if $(filter cpd_top,$(DESIGN)),,$(SYN_CORE)) \
+# Unit lists leave out the package and the shared wrappers, which the lists
+# of the two top levels carry themselves
+SYN_FILES = $(abspath $(if $(filter cpd_top cpd_fpc_top,$(DESIGN)),,$(SYN_CORE)) \
             $(foreach list,$(SYN_FLIST),$(call syn_expand,$(list))))
 
 # Modules above the flow's minimum size are kept as their own hierarchy. The
