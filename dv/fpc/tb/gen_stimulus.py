@@ -1,0 +1,452 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen_stimulus.py : controller scenario, noise and disturbance files
+# =============================================================================
+
+import argparse
+import hashlib
+import json
+import math
+import os
+import sys
+
+import numpy as np
+
+UPDATE_RATE = 40_000.0
+UPDATE_CYCLES = 128
+LSB_PER_SIGMA = 256
+
+# -----------------------------------------------------------------------------
+# Register map
+# -----------------------------------------------------------------------------
+# name: (address, field mask, reset value)
+CONTROL = {
+    "ID": (0x000, 0xFFFFFFFF, 0x46504331),
+    "VERSION": (0x004, 0xFFFFFFFF, 0x00010000),
+    "CTRL": (0x008, 0x7, 0),
+    "MODE": (0x00C, 0x7, 0),
+    "STATUS": (0x010, 0xFF, 0),
+    "IRQ_MASK": (0x014, 0xFF, 0),
+    "OPEN_X": (0x018, 0xFFFF, 0),
+    "OPEN_Y": (0x01C, 0xFFFF, 0),
+    "LAST_ERR": (0x020, 0xFFFFFFFF, 0),
+    "LAST_SIGMA": (0x024, 0x3FFFFFFF, 0),
+    "LAST_DRIVE": (0x028, 0xFFFFFFFF, 0),
+    "STAT_MSX": (0x070, 0xFFFFFFFF, 0),
+    "STAT_MSY": (0x074, 0xFFFFFFFF, 0),
+    "STAT_SEQ": (0x078, 0xFFFFFFFF, 0),
+}
+COUNTERS = ["CNT_TICK", "CNT_DARK", "CNT_TIMEOUT", "CNT_OVERRUN", "CNT_TLM_DROP",
+            "CNT_LIMIT", "CNT_ACQ", "CNT_LOS", "CNT_SCAN_FAIL"]
+for index, name in enumerate(COUNTERS):
+    CONTROL[name] = (0x040 + 4 * index, 0xFFFFFFFF, 0)
+
+LOOP = {
+    "SPU": (0x100, 0x00000FFF, 0),
+    "TICK_TO": (0x104, 0x00FFFFFF, 0x010000),
+    "DARK_A": (0x108, 0x0FFFFFFF, 0),
+    "DARK_B": (0x10C, 0x0FFFFFFF, 0),
+    "DARK_C": (0x110, 0x0FFFFFFF, 0),
+    "DARK_D": (0x114, 0x0FFFFFFF, 0),
+    "SIG_MIN": (0x118, 0x3FFFFFFF, 16),
+    "ACQ_THR": (0x11C, 0x3FFFFFFF, 256),
+    "SETPOINT": (0x120, 0xFFFFFFFF, 0),
+    "MAT00": (0x124, 0x00FFFFFF, 0),
+    "MAT01": (0x128, 0x00FFFFFF, 0),
+    "MAT10": (0x12C, 0x00FFFFFF, 0),
+    "MAT11": (0x130, 0x00FFFFFF, 0),
+    "INT_DB": (0x134, 0x0000FFFF, 0),
+    "OUT_CFG": (0x138, 0x1F1FFF01, 0),
+    "LIMIT_X": (0x13C, 0xFFFFFFFF, 0x7FFF8000),
+    "LIMIT_Y": (0x140, 0xFFFFFFFF, 0x7FFF8000),
+    "SLEW": (0x144, 0x0000FFFF, 0xFFFF),
+    "PARK": (0x148, 0xFFFFFFFF, 0),
+    "SCAN_CTR": (0x14C, 0xFFFFFFFF, 0),
+    "SCAN_CFG": (0x150, 0x033FFFFF, 0),
+    "DWELL_ACQ": (0x154, 0x00FFFFFF, 0x00010001),
+    "LOS_HOLD": (0x158, 0xFFFFFFFF, 0x00000001),
+    "SECT_X": (0x15C, 0x1F1F1F1F, 0x08080808),
+    "SECT_Y": (0x160, 0x1F1F1F1F, 0x08080808),
+}
+COEF_NAMES = ["B0", "B1", "B2", "A1", "A2"]
+for axis_index, axis in enumerate("XY"):
+    for section in range(4):
+        for coef_index, coef in enumerate(COEF_NAMES):
+            LOOP[f"{coef}_{axis}{section}"] = (
+                0x200 + 0x80 * axis_index + 0x20 * section + 4 * coef_index, 0x00FFFFFF, 0)
+
+REGISTERS = dict(CONTROL)
+REGISTERS.update(LOOP)
+ADDRESS = {value[0]: name for name, value in REGISTERS.items()}
+
+# field: (register, low bit, width, signed)
+FIELDS = {
+    "SP_X": ("SETPOINT", 0, 16, True), "SP_Y": ("SETPOINT", 16, 16, True),
+    "DAC_OFFSET": ("OUT_CFG", 0, 1, False), "OFF_K": ("OUT_CFG", 8, 4, False),
+    "OFF_DEC": ("OUT_CFG", 12, 4, False), "TLM_DEC": ("OUT_CFG", 16, 4, False),
+    "TLM_EN": ("OUT_CFG", 20, 1, False), "STAT_W": ("OUT_CFG", 24, 5, False),
+    "LO_X": ("LIMIT_X", 0, 16, True), "HI_X": ("LIMIT_X", 16, 16, True),
+    "LO_Y": ("LIMIT_Y", 0, 16, True), "HI_Y": ("LIMIT_Y", 16, 16, True),
+    "PARK_X": ("PARK", 0, 16, True), "PARK_Y": ("PARK", 16, 16, True),
+    "SCAN_CX": ("SCAN_CTR", 0, 16, True), "SCAN_CY": ("SCAN_CTR", 16, 16, True),
+    "SCAN_STEP": ("SCAN_CFG", 0, 16, False), "SCAN_RINGS": ("SCAN_CFG", 16, 6, False),
+    "SCAN_RESTART": ("SCAN_CFG", 24, 1, False), "HOLD_TO_SCAN": ("SCAN_CFG", 25, 1, False),
+    "SCAN_DWELL": ("DWELL_ACQ", 0, 16, False), "ACQ_N": ("DWELL_ACQ", 16, 8, False),
+    "LOS_N": ("LOS_HOLD", 0, 16, False), "HOLD_MAX": ("LOS_HOLD", 16, 16, False),
+}
+for axis in "XY":
+    for section in range(4):
+        FIELDS[f"SHIFT_{axis}{section}"] = (f"SECT_{axis}", 8 * section, 3, False)
+        FIELDS[f"BYPASS_{axis}{section}"] = (f"SECT_{axis}", 8 * section + 3, 1, False)
+        FIELDS[f"INTEG_{axis}{section}"] = (f"SECT_{axis}", 8 * section + 4, 1, False)
+
+MODES = {"IDLE": 0, "OPEN": 1, "SCAN": 2, "TRACK": 3, "HOLD": 4}
+
+
+def seed_of(name):
+    """Seed of a readable sequence name."""
+    return int.from_bytes(hashlib.sha256(name.encode()).digest()[:8], "little")
+
+
+def parse_int(text):
+    return int(text, 0) if isinstance(text, str) else int(text)
+
+
+# -----------------------------------------------------------------------------
+# Reference controller and plant
+# -----------------------------------------------------------------------------
+def load_reference(path):
+    """Loop set register values and mirror matrices of the reference file."""
+    with open(path, encoding="utf-8") as handle:
+        data = json.load(handle)
+    source = data.get("registers", data.get("loop_set", {}))
+    registers = {}
+    for key, value in source.items():
+        name = key.upper()
+        if name.startswith("0X"):
+            name = ADDRESS.get(int(key, 16), name)
+        if isinstance(value, dict):
+            value = value.get("value")
+        if name not in LOOP:
+            sys.exit(f"{path}: unknown loop register {key}")
+        registers[name] = parse_int(value) & 0xFFFFFFFF
+    plant = data.get("plant", data.get("mirror", {}))
+    matrices = {}
+    for key in ("Ad", "Bd", "C"):
+        found = plant.get(key, plant.get(key.lower()))
+        if found is None:
+            sys.exit(f"{path}: no {key} matrix of the mirror")
+        matrices[key] = np.atleast_2d(np.array(found, dtype=float))
+    return registers, matrices
+
+
+def write_plant(matrices, path):
+    ad = matrices["Ad"]
+    bd = matrices["Bd"].reshape(-1)
+    c_row = matrices["C"].reshape(-1)
+    order = ad.shape[0]
+    if ad.shape != (order, order) or bd.size != order or c_row.size != order:
+        sys.exit("mirror matrices do not agree in size")
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write(f"order {order}\n")
+        handle.write("ad " + " ".join(f"{v:.17g}" for v in ad.reshape(-1)) + "\n")
+        handle.write("bd " + " ".join(f"{v:.17g}" for v in bd) + "\n")
+        handle.write("c " + " ".join(f"{v:.17g}" for v in c_row) + "\n")
+
+
+# -----------------------------------------------------------------------------
+# Noise and disturbance
+# -----------------------------------------------------------------------------
+def write_noise(name, samples, path):
+    rng = np.random.default_rng(seed_of(name))
+    normals = rng.standard_normal((samples, 4))
+    np.savetxt(path, normals, fmt="%.9f")
+
+
+def disturbance(spec, updates):
+    """Spot disturbance in sigma per update, columns X and Y."""
+    values = np.zeros((updates, 2))
+    index = np.arange(updates)
+    for tone in spec.get("tones", []):
+        axis = "xy".index(tone["axis"])
+        phase = tone.get("phase", 0.0)
+        values[:, axis] += tone["sigma"] * np.sin(
+            2 * np.pi * tone["hz"] * index / UPDATE_RATE + phase)
+    walk = spec.get("walk")
+    if walk:
+        rng = np.random.default_rng(seed_of(walk["name"]))
+        steps = rng.standard_normal((updates, 2)) * walk["sigma"]
+        values += np.cumsum(steps, axis=0)
+    for step in spec.get("steps", []):
+        values[step["update"]:, 0] += step.get("x", 0.0)
+        values[step["update"]:, 1] += step.get("y", 0.0)
+    offset = spec.get("offset", [0.0, 0.0])
+    values[:, 0] += offset[0]
+    values[:, 1] += offset[1]
+    return values
+
+
+# -----------------------------------------------------------------------------
+# Scenario expansion
+# -----------------------------------------------------------------------------
+class Scenario:
+    def __init__(self, out_dir, reference):
+        self.out_dir = out_dir
+        self.reference = reference
+        self.lines = []
+        self.shadow = {name: value[2] for name, value in LOOP.items()}
+        self.base = 0
+        self.interval = UPDATE_CYCLES
+        self.spu = 1
+
+    def emit(self, line):
+        self.lines.append(line)
+
+    def write(self, name, value, resp=0, strobe=0xF, at_once=False):
+        address = REGISTERS[name][0] if isinstance(name, str) else name
+        self.emit(f"{'wr1' if at_once else 'wr'} {address:03x} {value & 0xFFFFFFFF:08x} "
+                  f"{resp} {strobe:x}")
+        loop_name = ADDRESS.get(address)
+        if loop_name in LOOP and resp == 0:
+            mask = 0
+            for byte in range(4):
+                if strobe >> byte & 1:
+                    mask |= 0xFF << (8 * byte)
+            mask &= LOOP[loop_name][1]
+            self.shadow[loop_name] = (self.shadow[loop_name] & ~mask) | (value & mask)
+
+    def assign(self, registers, setting):
+        key, text = setting.split("=", 1)
+        value = parse_int(text)
+        if key in FIELDS:
+            register, low, width, _ = FIELDS[key]
+            mask = ((1 << width) - 1) << low
+            registers[register] = (registers[register] & ~mask) | ((value << low) & mask)
+        elif key in LOOP:
+            registers[key] = value & 0xFFFFFFFF
+        else:
+            sys.exit(f"unknown field {key}")
+
+    def loop_set(self, start, settings):
+        """Write a whole loop set: the reset set or the reference, changed."""
+        registers = {name: value[2] for name, value in LOOP.items()}
+        if start == "ref":
+            if self.reference is None:
+                sys.exit("the scenario needs the reference controller")
+            registers.update(self.reference[0])
+        for setting in settings:
+            self.assign(registers, setting)
+        for name in LOOP:
+            self.write(name, registers[name])
+
+    def change(self, settings):
+        """Write only the registers whose shadow value changes."""
+        registers = dict(self.shadow)
+        for setting in settings:
+            self.assign(registers, setting)
+        for name in LOOP:
+            if registers[name] != self.shadow[name]:
+                self.write(name, registers[name])
+
+    def update_cycle(self, update, offset=0):
+        return self.base + ((update + 1) * self.spu - 1) * self.interval + offset
+
+    def step(self, text):
+        words = text.split()
+        op = words[0]
+        if op == "loop":
+            self.loop_set(words[1], words[2:])
+        elif op == "set":
+            self.change(words[1:])
+        elif op == "commit":
+            self.write("CTRL", 1, at_once=len(words) > 1 and words[1] == "now")
+        elif op == "mode":
+            code = MODES.get(words[1], None)
+            value = parse_int(words[1]) if code is None else code
+            resp = 2 if (value & 7) > 4 else 0
+            self.write("MODE", value, resp, at_once=len(words) > 2 and words[2] == "now")
+        elif op == "open":
+            self.write("OPEN_X", parse_int(words[1]) & 0xFFFF)
+            self.write("OPEN_Y", parse_int(words[2]) & 0xFFFF)
+        elif op == "clear":
+            self.write("STATUS", 0xFF)
+        elif op == "irq":
+            self.write("IRQ_MASK", parse_int(words[1]))
+        elif op == "counters_clear":
+            self.write("CTRL", 4)
+        elif op == "start":
+            self.base = parse_int(words[1])
+            self.emit(f"qd_at {self.base}")
+        elif op == "interval":
+            self.interval = parse_int(words[1])
+            self.emit(f"qd_interval {self.interval}")
+        elif op == "spu":
+            self.spu = parse_int(words[1])
+            self.emit(f"qd_spu {self.spu}")
+        elif op == "const":
+            self.emit("qd_const " + " ".join(words[1:]))
+        elif op == "plant":
+            self.emit(f"qd_plant {words[1]}")
+        elif op == "gap":
+            self.emit(f"qd_gap {words[1]}")
+        elif op.startswith("@"):
+            # @K or @K+N or @K-N: the last cycle of update K, offset by N
+            spec = op[1:]
+            offset = 0
+            for sign in "+-":
+                if sign in spec:
+                    spec, extra = spec.split(sign, 1)
+                    offset = int(extra) * (1 if sign == "+" else -1)
+            self.emit(f"at {self.update_cycle(int(spec), offset)}")
+            if len(words) > 1:
+                self.step(" ".join(words[1:]))
+        else:
+            self.emit(text)
+
+
+# -----------------------------------------------------------------------------
+# Generated scenarios
+# -----------------------------------------------------------------------------
+def ratio_steps(case, scenario, rng):
+    """Sums at every leading-one position of sigma, with many mantissas.
+
+    Points are grouped by the smallest D that holds their sums. Before each
+    group the new D is committed with the samples paused, and one empty
+    update under the old D follows, at whose end the front takes the new D.
+    """
+    per_position = case.get("per_position", 24)
+    groups = {}
+    for position in range(4, 30):
+        low = 1 << position
+        high = min((1 << (position + 1)) - 1, 4 * 4096 * 65535)
+        for index in range(per_position):
+            sigma = low if index == 0 else high if index == 1 else int(rng.integers(low, high + 1))
+            spu = 1
+            while sigma > 4 * spu * 65535:
+                spu *= 2
+            groups.setdefault(spu, []).append(sigma)
+
+    lines = ["loop reset SIG_MIN=16 TICK_TO=0xFFFFFF TLM_EN=1", "commit", "qd_keep",
+             "interval 128", "start 3000", "const 0 0 0 0 1", "qd_wait 100000"]
+    spu_now = 1
+    for spu in sorted(groups):
+        if spu != spu_now:
+            lines += [f"set SPU={spu - 1}", "commit",
+                      f"interval {max(1, -(-128 // spu_now))}",
+                      f"const 0 0 0 0 {spu_now}", "qd_wait 100000", "wait 200"]
+            spu_now = spu
+        lines += [f"interval {max(1, -(-128 // spu))}", f"spu {spu}"]
+        samples = []
+        for number, sigma in enumerate(groups[spu]):
+            kind = number % 6
+            if kind == 0:
+                shares = [1, 0, 0, 0]
+            elif kind == 1:
+                shares = [0, 1, 1, 0]
+            elif kind == 2:
+                shares = [0, 0, 1, 1]
+            else:
+                shares = rng.random(4)
+            shares = np.array(shares, dtype=float)
+            quads = np.floor(shares / shares.sum() * sigma).astype(np.int64)
+            quads[int(np.argmax(shares))] += sigma - quads.sum()
+            if quads.max() > spu * 65535:
+                quads = np.full(4, sigma // 4, dtype=np.int64)
+                quads[0] += sigma - quads.sum()
+            samples.extend(split(quads, spu))
+        path = os.path.join(scenario.out_dir, f"samples_{spu}.txt")
+        with open(path, "w", encoding="utf-8") as handle:
+            for a, b, c, d, count in samples:
+                handle.write(f"{a} {b} {c} {d} {count}\n")
+        total = sum(sample[4] for sample in samples) * max(1, -(-128 // spu))
+        lines += [f"qd_file {path}", f"qd_wait {total + 1000}", "wait 200"]
+    lines.append("check_ratio 2.0 16")
+    return lines
+
+
+def split(quads, spu):
+    """Samples of one update whose sums are quads, as runs of equal samples."""
+    runs = []
+    base = [int(q) // spu for q in quads]
+    extra = [int(q) % spu for q in quads]
+    # samples 0 .. extra-1 of each quadrant carry one more count
+    cuts = sorted(set([0, spu] + [e for e in extra if 0 < e < spu]))
+    for start, stop in zip(cuts[:-1], cuts[1:]):
+        values = [base[q] + (1 if start < extra[q] else 0) for q in range(4)]
+        runs.append((*values, stop - start))
+    return runs
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--case", required=True)
+    parser.add_argument("--reference", required=True)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+
+    with open(args.case, encoding="utf-8") as handle:
+        case = json.load(handle)
+    os.makedirs(args.out, exist_ok=True)
+    reference = None
+    if os.path.exists(args.reference):
+        reference = load_reference(args.reference)
+    elif case.get("plant") or "ref" in json.dumps(case.get("steps", [])):
+        sys.exit(f"{args.reference} is missing")
+
+    scenario = Scenario(args.out, reference)
+    name = case.get("name", os.path.splitext(os.path.basename(args.case))[0])
+    rng = np.random.default_rng(seed_of(case.get("seed", name)))
+
+    # sink
+    sink = case.get("sink", {})
+    scenario.emit(f"sink_seed {seed_of(sink.get('seed', name)) % 2**31 + 1}")
+    scenario.emit(f"ready {sink.get('ready', 1000)}")
+
+    # plant
+    plant = case.get("plant")
+    if plant is not None:
+        plant_path = os.path.join(args.out, "mirror.txt")
+        write_plant(reference[1], plant_path)
+        scenario.emit(f"plant_matrices {plant_path}")
+        updates = plant["updates"]
+        if plant.get("noise", True):
+            noise_path = os.path.join(args.out, "noise.txt")
+            write_noise(plant.get("noise_name", f"{name}-noise"),
+                        updates * plant.get("spu", 1), noise_path)
+            scenario.emit(f"plant_noise {noise_path}")
+        else:
+            scenario.emit("plant_set shot 0")
+            scenario.emit("plant_set electronic 0")
+        dist = plant.get("disturbance")
+        if dist is not None:
+            dist_path = os.path.join(args.out, "disturbance.txt")
+            np.savetxt(dist_path, disturbance(dist, updates), fmt="%.9f")
+            scenario.emit(f"plant_dist {dist_path}")
+        for key in ("signal", "background", "electronic", "window", "dac_offset"):
+            if key in plant:
+                scenario.emit(f"plant_set {key} {plant[key]}")
+        scenario.emit(f"plant_log {os.path.join(args.out, 'plant.log')}")
+
+    steps = list(case.get("steps", []))
+    generator = case.get("generator")
+    if generator == "ratio":
+        steps = ratio_steps(case, scenario, rng) + steps
+    elif generator:
+        import gen_random
+        steps = gen_random.steps(case, scenario, rng) + steps
+    for text in steps:
+        scenario.step(text)
+    if not any(line.startswith("finish") for line in scenario.lines):
+        scenario.emit(f"finish {case.get('finish_gap', 128)}")
+
+    with open(os.path.join(args.out, "commands.txt"), "w", encoding="utf-8") as handle:
+        handle.write("\n".join(scenario.lines) + "\n")
+    with open(os.path.join(args.out, "plusargs.txt"), "w", encoding="utf-8") as handle:
+        handle.write(f"+max_cycles={case.get('max_cycles', 1_000_000)}\n")
+
+
+if __name__ == "__main__":
+    main()
