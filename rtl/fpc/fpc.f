@@ -9,6 +9,7 @@ rtl/ctl/cpd_ctl_axil.sv
 
 rtl/fpc/cpd_fpc_pkg.sv
 rtl/fpc/cpd_fpc_front.sv
+rtl/fpc/cpd_fpc_seed_pkg.sv
 rtl/fpc/cpd_fpc_cent.sv
 rtl/fpc/cpd_fpc_law.sv
 rtl/fpc/cpd_fpc_mode.sv
