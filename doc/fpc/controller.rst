@@ -65,6 +65,8 @@ the first cycle c after r with c - r ≥ TICK_TO, where TICK_TO is the value
 in use in cycle c, unless an update completes in that cycle, which is then
 the tick instead. The partial update is discarded at a timeout tick, and a
 sample taken in the timeout cycle is the first sample of the next update.
+When the SPU in use from the timeout cycle is 0 (D = 1), that sample is
+discarded too, because its update would complete in the timeout cycle.
 TICK_TO is at least 128 (smaller writes are stored as 128), so ticks of
 either kind are at least 128 cycles apart unless updates arrive faster.
 
@@ -116,7 +118,9 @@ Let p be the position of the leading one of Σ (4 to 29). Then:
 The seed table is SEED[i] = round(2^12 / (1 + (i + 0.5) / 128)) for i = 0
 to 127, rounded half up. Every shift of a signed value is arithmetic, so
 the ratio is rounded half up, and sat16 saturates to -32,768 and +32,767.
-X = Σ gives +32,767 and X = -Σ gives -32,768. Over all 2^23 mantissas the
+X = Σ gives +32,767. X = -Σ gives -32,768, or -32,767 where r falls just
+short of 2^20 (Σ a power of two, and a few others such as 16,385). Over all
+2^23 mantissas the
 reciprocal r lies within a relative 1.64·10^-5 of 2^43 / m, which is
 0.54 LSB at |e| = 1, so with the final rounding the ratio lies within about
 1.04 LSB of the exact ratio 32,768 X / Σ for every Σ from 16 to full scale.
