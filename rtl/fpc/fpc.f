@@ -7,11 +7,16 @@ rtl/pkg/cpd_pkg.sv
 rtl/ctl/cpd_ctl_pkg.sv
 rtl/ctl/cpd_ctl_axil.sv
 
+// library modules
+rtl/common/cpd_ram_1r1w.sv
+
 rtl/fpc/cpd_fpc_pkg.sv
 rtl/fpc/cpd_fpc_front.sv
 rtl/fpc/cpd_fpc_cent.sv
 rtl/fpc/cpd_fpc_law.sv
+rtl/fpc/cpd_fpc_spiral.sv
 rtl/fpc/cpd_fpc_mode.sv
+rtl/fpc/cpd_fpc_tlm_fifo.sv
 rtl/fpc/cpd_fpc_out.sv
 rtl/fpc/cpd_fpc_regs.sv
 rtl/fpc/cpd_fpc_top.sv
