@@ -269,11 +269,12 @@ that enters it, and that tick is not counted.
   reaches it, SCAN or IDLE is entered as HOLD_TO_SCAN selects.
 
 A count reaches a limit N when it becomes equal to or greater than N, so an
-N of 0 acts as 1.
+N of 0 acts as 1. The counts saturate at their largest value.
 
-Entry actions. TRACK: the TRACK entry load, except for a hold entered by
-loss of signal as above, and STATUS.ACQ and CNT_ACQ on every entry to
-TRACK. SCAN: the spiral starts at point 0 with the dwell count at zero.
+Entry actions. TRACK: the TRACK entry load, except when acquisition takes
+a hold entered by loss of signal to TRACK as above, and STATUS.ACQ and
+CNT_ACQ on every entry to TRACK. A host request of TRACK always does the
+entry load. SCAN: the spiral starts at point 0 with the dwell count at zero.
 HOLD by host request: the hold is marked as not entered by loss of signal.
 Every entry clears the counts of the mode it enters.
 
@@ -297,7 +298,9 @@ tick is
     target_x = sat16(SCAN_CX + px * SCAN_STEP)
     target_y = sat16(SCAN_CY + py * SCAN_STEP)
 
-for the point current after the tick's dwell step. Each point is thus the
+for the point current after the tick's dwell step, with SCAN_STEP of the
+tick's active set. A commit that lowers SCAN_RINGS below the current ring
+ends the spiral at its next move. Each point is thus the
 target of SCAN_DWELL ticks when no acquisition count runs (one tick when
 SCAN_DWELL is 0 or 1). SCAN_DWELL should cover the mirror's settling time
 after a step of SCAN_STEP plus the one update during which the mirror
