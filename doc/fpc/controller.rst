@@ -65,6 +65,8 @@ the first cycle c after r with c - r ≥ TICK_TO, where TICK_TO is the value
 in use in cycle c, unless an update completes in that cycle, which is then
 the tick instead. The partial update is discarded at a timeout tick, and a
 sample taken in the timeout cycle is the first sample of the next update.
+When the SPU in use from the timeout cycle is 0 (D = 1), that sample is
+discarded too, because its update would complete in the timeout cycle.
 TICK_TO is at least 128 (smaller writes are stored as 128), so ticks of
 either kind are at least 128 cycles apart unless updates arrive faster.
 
@@ -116,7 +118,9 @@ Let p be the position of the leading one of Σ (4 to 29). Then:
 The seed table is SEED[i] = round(2^12 / (1 + (i + 0.5) / 128)) for i = 0
 to 127, rounded half up. Every shift of a signed value is arithmetic, so
 the ratio is rounded half up, and sat16 saturates to -32,768 and +32,767.
-X = Σ gives +32,767 and X = -Σ gives -32,768. Over all 2^23 mantissas the
+X = Σ gives +32,767. X = -Σ gives -32,768, or -32,767 where r falls just
+short of 2^20 (Σ a power of two, and a few others such as 16,385). Over all
+2^23 mantissas the
 reciprocal r lies within a relative 1.64·10^-5 of 2^43 / m, which is
 0.54 LSB at |e| = 1, so with the final rounding the ratio lies within about
 1.04 LSB of the exact ratio 32,768 X / Σ for every Σ from 16 to full scale.
@@ -265,11 +269,12 @@ that enters it, and that tick is not counted.
   reaches it, SCAN or IDLE is entered as HOLD_TO_SCAN selects.
 
 A count reaches a limit N when it becomes equal to or greater than N, so an
-N of 0 acts as 1.
+N of 0 acts as 1. The counts saturate at their largest value.
 
-Entry actions. TRACK: the TRACK entry load, except for a hold entered by
-loss of signal as above, and STATUS.ACQ and CNT_ACQ on every entry to
-TRACK. SCAN: the spiral starts at point 0 with the dwell count at zero.
+Entry actions. TRACK: the TRACK entry load, except when acquisition takes
+a hold entered by loss of signal to TRACK as above, and STATUS.ACQ and
+CNT_ACQ on every entry to TRACK. A host request of TRACK always does the
+entry load. SCAN: the spiral starts at point 0 with the dwell count at zero.
 HOLD by host request: the hold is marked as not entered by loss of signal.
 Every entry clears the counts of the mode it enters.
 
@@ -293,7 +298,9 @@ tick is
     target_x = sat16(SCAN_CX + px * SCAN_STEP)
     target_y = sat16(SCAN_CY + py * SCAN_STEP)
 
-for the point current after the tick's dwell step. Each point is thus the
+for the point current after the tick's dwell step, with SCAN_STEP of the
+tick's active set. A commit that lowers SCAN_RINGS below the current ring
+ends the spiral at its next move. Each point is thus the
 target of SCAN_DWELL ticks when no acquisition count runs (one tick when
 SCAN_DWELL is 0 or 1). SCAN_DWELL should cover the mirror's settling time
 after a step of SCAN_STEP plus the one update during which the mirror
