@@ -392,7 +392,7 @@ module cpd_fpc_measure
                                             input int center_y, input int step, input int dwell,
                                             input int acq_n, input int spot_x, input int spot_y,
                                             input int settle, input int error_max,
-                                            input int settle_max);
+                                            input int settle_max, input int tolerance);
     int  scan;
     int  track;
     int  px, py;
@@ -429,12 +429,13 @@ module cpd_fpc_measure
         settled = -1;
       else if (settled < 0) settled = i - track;
     end
+    // tolerance widens the window around the nearest point, in scan steps
     pass = delay >= acq_n - 1 && delay <= acq_n + settle && settled >= 0 &&
            settled <= settle_max &&
-           (last_x - (center_x + px * step)) * 2 <= step &&
-           (center_x + px * step - last_x) * 2 <= step &&
-           (last_y - (center_y + py * step)) * 2 <= step &&
-           (center_y + py * step - last_y) * 2 <= step;
+           (last_x - (center_x + px * step)) * 2 <= step * (2 * tolerance + 1) &&
+           (center_x + px * step - last_x) * 2 <= step * (2 * tolerance + 1) &&
+           (last_y - (center_y + py * step)) * 2 <= step * (2 * tolerance + 1) &&
+           (center_y + py * step - last_y) * 2 <= step * (2 * tolerance + 1);
     $display("MEASURE acquisition %s point (%0d,%0d) index %0d, TRACK %0d ticks after arrival, \
 last scan drive %0d %0d, settled after %0d", label, px, py, spiral_index(px, py), delay, last_x,
              last_y, settled);

@@ -237,20 +237,19 @@ module cpd_fpc_plant
   // ---------------------------------------------------------------------------
   // One update
   // ---------------------------------------------------------------------------
-  // The last drive word issued is held over this update, and the spot is
-  // placed where the mirror ends it, so the loop has one update of delay.
+  // The spot of an update sees the deflection at its start, and the last
+  // drive word issued is held over the update, so the word of update n moves
+  // the spot of update n + 2.
   function automatic void step_mirror(inout real state[MAX_ORDER], input int drive,
                                       output real angle);
     real next[MAX_ORDER];
+    angle = 0.0;
     for (int row = 0; row < order; row++) begin
+      angle += c_row[row] * state[row];
       next[row] = bd[row] * real'(drive);
       for (int col = 0; col < order; col++) next[row] += ad[row][col] * state[col];
     end
-    angle = 0.0;
-    for (int row = 0; row < order; row++) begin
-      state[row] = next[row];
-      angle += c_row[row] * next[row];
-    end
+    for (int row = 0; row < order; row++) state[row] = next[row];
   endfunction
 
   function automatic void next_update();

@@ -243,9 +243,9 @@ module cpd_fpc_tb
     #0.5;
   endtask
 
+  // Called between edges, so the coming edge is the first of the reset and
+  // the task returns just before the first edge after it.
   task automatic hard_reset(input int cycles);
-    @(posedge clk);
-    #0.2;
     rst_n = 1'b0;
     repeat (cycles) @(posedge clk);
     #0.2;
@@ -454,6 +454,7 @@ module cpd_fpc_tb
         u_qd.set_spu(int'(value));
       end else if (op == "qd_at") begin
         fields = $fscanf(fd, "%d", value);
+        if (value < cycle) tb_error($sformatf("samples set to start in cycle %0d, passed", value));
         u_qd.start_at(value);
       end else if (op == "qd_const") begin
         fields = $fscanf(fd, "%d %d %d %d %d", args[0], args[1], args[2], args[3], count);
@@ -542,10 +543,11 @@ module cpd_fpc_tb
                          args[4]);
         u_measure.check_antiwindup(value, args[0], args[1], args[2], args[3], args[4]);
       end else if (op == "check_acquisition") begin
-        fields = $fscanf(fd, "%s %d %d %d %d %d %d %d %d %d %d", name, args[0], args[1], args[2],
-                         args[3], args[4], args[5], args[6], args[7], args[8], args[9]);
+        fields = $fscanf(fd, "%s %d %d %d %d %d %d %d %d %d %d %d", name, args[0], args[1],
+                         args[2], args[3], args[4], args[5], args[6], args[7], args[8], args[9],
+                         args[10]);
         u_measure.check_acquisition(name, args[0], args[1], args[2], args[3], args[4], args[5],
-                                    args[6], args[7], args[8], args[9]);
+                                    args[6], args[7], args[8], args[9], args[10]);
       end else if (op == "finish") begin
         fields = $fscanf(fd, "%d", value);
         finish_run(value);
@@ -593,6 +595,7 @@ module cpd_fpc_tb
     if (!$value$plusargs("trace=%s", trace_path)) tb_error("+trace= not given");
     if (!$value$plusargs("observed=%s", observed_path)) tb_error("+observed= not given");
     if (!u_trace.open_files(trace_path, observed_path)) tb_error("cannot open the trace files");
+    hard_reset(8);
     if ($value$plusargs("cmd=%s", path)) run_commands(path);
     else tb_error("+cmd= not given");
     final_report(1'b0);

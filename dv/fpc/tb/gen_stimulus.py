@@ -119,25 +119,17 @@ def load_reference(path):
     """Loop set register values and mirror matrices of the reference file."""
     with open(path, encoding="utf-8") as handle:
         data = json.load(handle)
-    source = data.get("registers", data.get("loop_set", {}))
     registers = {}
-    for key, value in source.items():
-        name = key.upper()
-        if name.startswith("0X"):
-            name = ADDRESS.get(int(key, 16), name)
-        if isinstance(value, dict):
-            value = value.get("value")
+    for entry in data["registers"]:
+        name = ADDRESS.get(entry["address"])
         if name not in LOOP:
-            sys.exit(f"{path}: unknown loop register {key}")
-        registers[name] = parse_int(value) & 0xFFFFFFFF
-    plant = data.get("plant", data.get("mirror", {}))
-    matrices = {}
-    for key in ("Ad", "Bd", "C"):
-        found = plant.get(key, plant.get(key.lower()))
-        if found is None:
-            sys.exit(f"{path}: no {key} matrix of the mirror")
-        matrices[key] = np.atleast_2d(np.array(found, dtype=float))
-    return registers, matrices
+            sys.exit(f"{path}: {entry['name']} is not a loop set register")
+        registers[name] = entry["value"] & 0xFFFFFFFF
+    plant = data["plant_discrete"]
+    if plant["update_rate_hz"] != UPDATE_RATE:
+        sys.exit(f"{path}: update rate {plant['update_rate_hz']} Hz")
+    matrices = {key: np.atleast_2d(np.array(plant[key], dtype=float)) for key in ("Ad", "Bd", "C")}
+    return registers, matrices, data
 
 
 def write_plant(matrices, path):
@@ -258,6 +250,9 @@ class Scenario:
             self.loop_set(words[1], words[2:])
         elif op == "set":
             self.change(words[1:])
+        elif op == "rst":
+            self.shadow = {name: value[2] for name, value in LOOP.items()}
+            self.emit(text)
         elif op == "commit":
             self.write("CTRL", 1, at_once=len(words) > 1 and words[1] == "now")
         elif op == "mode":
@@ -283,6 +278,18 @@ class Scenario:
         elif op == "spu":
             self.spu = parse_int(words[1])
             self.emit(f"qd_spu {self.spu}")
+        elif op == "spot":
+            values = spot_sample(float(words[1]), float(words[2]),
+                                 float(words[4]) if len(words) > 4 else 100000.0)
+            self.emit("qd_const " + " ".join(str(v) for v in values) + f" {words[3]}")
+        elif op == "dark":
+            self.emit(f"qd_const 200 200 200 200 {words[1]}")
+        elif op == "read":
+            # read NAME VALUE [MASK [RESP]], the value from the specification
+            address = REGISTERS[words[1]][0] if words[1] in REGISTERS else parse_int(words[1])
+            mask = parse_int(words[3]) if len(words) > 3 else 0xFFFFFFFF
+            resp = parse_int(words[4]) if len(words) > 4 else 0
+            self.emit(f"rd {address:03x} {parse_int(words[2]) & 0xFFFFFFFF:08x} {mask:08x} {resp}")
         elif op == "const":
             self.emit("qd_const " + " ".join(words[1:]))
         elif op == "plant":
@@ -305,8 +312,106 @@ class Scenario:
 
 
 # -----------------------------------------------------------------------------
+# Samples of a still spot
+# -----------------------------------------------------------------------------
+def phi(value):
+    return 0.5 * math.erfc(-value / math.sqrt(2.0))
+
+
+def spot_sample(x, y, signal=100000.0, background=200.0):
+    """Noise-free quadrant counts of a spot at (x, y) sigma."""
+    right, up = phi(x), phi(y)
+    shares = [right * up, (1 - right) * up, (1 - right) * (1 - up), right * (1 - up)]
+    return [min(65535, int(math.floor(signal * share + background + 0.5))) for share in shares]
+
+
+# -----------------------------------------------------------------------------
 # Generated scenarios
 # -----------------------------------------------------------------------------
+def stored(name, value):
+    """Read-back of a loop set or host register after a full write."""
+    address, mask, _ = REGISTERS[name]
+    value &= mask
+    if name == "TICK_TO" and value < 128:
+        value = 128
+    if name == "SIG_MIN" and value < 16:
+        value = 16
+    return value
+
+
+UNMAPPED = [0x02C, 0x030, 0x03C, 0x064, 0x06C, 0x07C, 0x080, 0x0FC, 0x164, 0x1FC, 0x214,
+            0x218, 0x21C, 0x2F4, 0x2FC, 0x300, 0x7F0, 0xFFC]
+READ_ONLY = ["ID", "VERSION", "LAST_ERR", "LAST_SIGMA", "LAST_DRIVE", "STAT_MSX", "STAT_MSY",
+             "STAT_SEQ"] + COUNTERS
+
+
+def regs_steps(case, scenario, rng):
+    """Register map checks against the values of the interface chapter."""
+    lines = []
+    kind = case["generator"]
+    if kind == "regs-map":
+        for name, (address, mask, reset) in REGISTERS.items():
+            if name in ("CTRL",):
+                lines.append(f"read {name} 0")
+            elif name == "MODE":
+                lines.append(f"read {name} 0 0x37")
+            else:
+                lines.append(f"read {name} {reset}")
+        for name in list(LOOP) + ["IRQ_MASK", "OPEN_X", "OPEN_Y"]:
+            for value in (0xFFFFFFFF, 0, int(rng.integers(0, 1 << 32)),
+                          int(rng.integers(0, 1 << 32))):
+                lines.append(f"wr {REGISTERS[name][0]:03x} {value:08x} 0 f")
+                lines.append(f"read {name} {stored(name, value)}")
+        for value in (0, 1, 127, 128, 129, 0xFFFFFF):
+            lines.append(f"wr {REGISTERS['TICK_TO'][0]:03x} {value:08x} 0 f")
+            lines.append(f"read TICK_TO {stored('TICK_TO', value)}")
+        for value in (0, 15, 16, 17, 0x3FFFFFFF, 0xC0000005):
+            lines.append(f"wr {REGISTERS['SIG_MIN'][0]:03x} {value:08x} 0 f")
+            lines.append(f"read SIG_MIN {stored('SIG_MIN', value)}")
+        # leave a random shadow set for the final read-back
+        for name in LOOP:
+            lines.append(f"wr {REGISTERS[name][0]:03x} {int(rng.integers(0, 1 << 32)):08x} 0 f")
+    elif kind == "regs-strobes":
+        for name in list(LOOP) + ["IRQ_MASK", "OPEN_X", "OPEN_Y"]:
+            address, mask, _ = REGISTERS[name]
+            old = int(rng.integers(0, 1 << 32))
+            lines.append(f"wr {address:03x} {old:08x} 0 f")
+            expected = stored(name, old)
+            for strobe in (0x0, 0x1, 0x2, 0x4, 0x8, 0x5, 0xA, 0x3, 0xC):
+                new = int(rng.integers(0, 1 << 32))
+                lines.append(f"wr {address:03x} {new:08x} 0 {strobe:x}")
+                bytes_mask = 0
+                for byte in range(4):
+                    if strobe >> byte & 1:
+                        bytes_mask |= 0xFF << (8 * byte)
+                merged = (expected & ~bytes_mask) | (new & bytes_mask)
+                if name == "TICK_TO" and (merged & mask) < 128:
+                    merged = 128
+                if name == "SIG_MIN" and (merged & mask) < 16:
+                    merged = 16
+                expected = merged & mask
+                lines.append(f"read {name} {expected}")
+        # action bits act only when their byte is strobed
+        lines.append("wr 008 00000001 0 e")
+        lines.append("read STATUS 0 0x000100FF")
+        lines.append("wr 008 00000004 0 e")
+        lines.append("wr 00c 00000001 0 e")
+        lines.append("read MODE 0 0x17")
+    elif kind == "regs-responses":
+        for address in UNMAPPED:
+            lines.append(f"read {address} 0 0xFFFFFFFF 2")
+            lines.append(f"wr {address:03x} {int(rng.integers(0, 1 << 32)):08x} 2 f")
+        for name in READ_ONLY:
+            lines.append(f"wr {REGISTERS[name][0]:03x} ffffffff 0 f")
+            lines.append(f"read {name} {REGISTERS[name][2]}")
+        for code in (5, 6, 7, 0xFFFFFFFD):
+            lines.append(f"wr 00c {code:08x} {2 if (code & 7) > 4 else 0} f")
+            lines.append("read MODE 0 0x17")
+        lines.append("read CTRL 0")
+    return lines
+
+
+
 def ratio_steps(case, scenario, rng):
     """Sums at every leading-one position of sigma, with many mantissas.
 
@@ -377,6 +482,93 @@ def split(quads, spu):
     return runs
 
 
+def random_settings(rng, full):
+    """A legal loop set drawn around the reference, as field settings."""
+    pick = lambda low, high: int(rng.integers(low, high + 1))
+    spu = int(rng.choice([0, 0, 1, 3]))
+    settings = [f"SPU={spu}", f"TICK_TO={pick(0, 1200)}"]
+    for quad in "ABCD":
+        settings.append(f"DARK_{quad}={pick(0, 300) * (spu + 1)}")
+    settings += [f"SIG_MIN={pick(0, 20000) * (spu + 1)}", f"ACQ_THR={pick(0, 90000) * (spu + 1)}",
+                 f"SP_X={pick(-3000, 3000)}", f"SP_Y={pick(-3000, 3000)}",
+                 f"INT_DB={pick(0, 400)}", f"DAC_OFFSET={pick(0, 1)}", f"OFF_K={pick(0, 15)}",
+                 f"OFF_DEC={pick(0, 3)}", f"TLM_DEC={pick(0, 2)}",
+                 f"TLM_EN={int(rng.random() < 0.85)}", f"STAT_W={pick(0, 20)}"]
+    for axis in "XY":
+        low = pick(-32768, 2000)
+        high = pick(-2000, 32767) if rng.random() < 0.9 else pick(-32768, low)
+        settings += [f"LO_{axis}={low}", f"HI_{axis}={high}", f"PARK_{axis}={pick(-3000, 3000)}",
+                     f"SCAN_C{axis}={pick(-3000, 3000)}"]
+    settings += [f"SLEW={int(rng.choice([0, pick(1, 300), pick(300, 6000), 65535]))}",
+                 f"SCAN_STEP={pick(0, 2000)}", f"SCAN_RINGS={pick(0, 3)}",
+                 f"SCAN_RESTART={pick(0, 1)}", f"HOLD_TO_SCAN={pick(0, 1)}",
+                 f"SCAN_DWELL={pick(0, 6)}", f"ACQ_N={pick(0, 5)}", f"LOS_N={pick(0, 6)}",
+                 f"HOLD_MAX={pick(0, 30)}"]
+    if full:
+        settings.append(f"MAT00={pick(-200000, 0)}")
+        settings.append(f"MAT11={pick(-200000, 0)}")
+        settings.append(f"MAT01={pick(-20000, 20000)}")
+        settings.append(f"MAT10={pick(-20000, 20000)}")
+        for axis in "XY":
+            for section in range(4):
+                settings.append(f"SHIFT_{axis}{section}={pick(0, 7)}")
+                settings.append(f"BYPASS_{axis}{section}={int(rng.random() < 0.3)}")
+                settings.append(f"INTEG_{axis}{section}={int(rng.random() < 0.3)}")
+                for coef in COEF_NAMES:
+                    settings.append(f"{coef}_{axis}{section}={pick(-(1 << 23), (1 << 23) - 1)}")
+    return settings, spu + 1
+
+
+def random_steps(case, scenario, rng):
+    """Random loop sets, samples, host requests, commits and resets."""
+    pick = lambda low, high: int(rng.integers(low, high + 1))
+    settings, spu = random_settings(rng, True)
+    lines = ["loop ref " + " ".join(settings), "commit", f"spu {spu}",
+             f"interval {max(1, 130 // spu)}", "start 2000"]
+    for phase in range(case.get("phases", 14)):
+        updates = pick(4, 30)
+        choice = rng.random()
+        if choice < 0.55:
+            lines.append(f"spot {rng.uniform(-1.5, 1.5):.3f} {rng.uniform(-1.5, 1.5):.3f} "
+                         f"{updates * spu} {rng.uniform(5000, 120000):.0f}")
+        elif choice < 0.7:
+            lines.append(f"dark {updates * spu}")
+        elif choice < 0.8:
+            lines.append(f"gap {updates * spu}")
+        else:
+            lines.append(f"interval {int(rng.choice([max(1, 40 // spu), max(1, 64 // spu)]))}")
+            lines.append(f"spot 0.2 -0.1 {updates * spu}")
+            lines.append(f"interval {max(1, 130 // spu)}")
+        lines.append(f"ready {int(rng.choice([1000, 700, 300, 50]))}")
+        for action in range(pick(1, 4)):
+            lines.append(f"wait {pick(0, 1500)}")
+            kind = rng.random()
+            if kind < 0.3:
+                lines.append(f"mode {pick(0, 5)}")
+            elif kind < 0.4:
+                lines.append(f"open {pick(-40000, 40000) & 0xFFFF} {pick(-40000, 40000) & 0xFFFF}")
+            elif kind < 0.55:
+                changed, spu_next = random_settings(rng, rng.random() < 0.3)
+                changed = [item for item in changed if rng.random() < 0.3 and
+                           not item.startswith("SPU=")]
+                lines += ["set " + " ".join(changed), "commit"] if changed else []
+            elif kind < 0.65:
+                lines.append("clear")
+            elif kind < 0.7:
+                lines.append(f"irq {pick(0, 255)}")
+            elif kind < 0.75:
+                lines.append("counters_clear")
+            elif kind < 0.82:
+                lines.append("srst")
+            elif kind < 0.87:
+                lines += ["hold 1", f"wait {pick(100, 3000)}", "hold 0"]
+            elif kind < 0.9:
+                lines += [f"rst {pick(1, 20)}", "loop ref " + " ".join(settings), "commit"]
+        lines.append(f"qd_wait {updates * spu * 200 + 10000}")
+    lines += ["ready 1000", "hold 0"]
+    return lines
+
+
 # -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
@@ -434,9 +626,12 @@ def main():
     generator = case.get("generator")
     if generator == "ratio":
         steps = ratio_steps(case, scenario, rng) + steps
+    elif generator.startswith("regs-") if generator else False:
+        steps = regs_steps(case, scenario, rng) + steps
+    elif generator == "random":
+        steps = random_steps(case, scenario, rng) + steps
     elif generator:
-        import gen_random
-        steps = gen_random.steps(case, scenario, rng) + steps
+        sys.exit(f"unknown generator {generator}")
     for text in steps:
         scenario.step(text)
     if not any(line.startswith("finish") for line in scenario.lines):
