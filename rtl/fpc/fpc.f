@@ -10,6 +10,8 @@ rtl/ctl/cpd_ctl_axil.sv
 rtl/fpc/cpd_fpc_pkg.sv
 rtl/fpc/cpd_fpc_front.sv
 rtl/fpc/cpd_fpc_cent.sv
+rtl/fpc/cpd_fpc_mac.sv
+rtl/fpc/cpd_fpc_drive.sv
 rtl/fpc/cpd_fpc_law.sv
 rtl/fpc/cpd_fpc_mode.sv
 rtl/fpc/cpd_fpc_out.sv
