@@ -14,6 +14,8 @@ rtl/fpc/cpd_fpc_pkg.sv
 rtl/fpc/cpd_fpc_front.sv
 rtl/fpc/cpd_fpc_seed_pkg.sv
 rtl/fpc/cpd_fpc_cent.sv
+rtl/fpc/cpd_fpc_mac.sv
+rtl/fpc/cpd_fpc_drive.sv
 rtl/fpc/cpd_fpc_law.sv
 rtl/fpc/cpd_fpc_spiral.sv
 rtl/fpc/cpd_fpc_mode.sv
