@@ -165,9 +165,9 @@ where x' = 0 when either of the following holds:
 
 - Integrator deadband: |u| ≤ INT_DB for the section's axis (u of that axis,
   in data units).
-- Anti-windup: the last drive word issued on that axis had its target above
-  the upper limit (over_hi) and x > 0, or below the lower limit (under_lo)
-  and x < 0. The rule assumes that the sections after an integrator have a
+- Anti-windup: on the last tick on which the law ran, the target of that
+  axis was above the upper limit (over_hi) and x > 0, or below the lower
+  limit (under_lo) and x < 0. The rule assumes that the sections after an integrator have a
   positive gain at low frequency, so the matrix carries the sign of the
   loop.
 
@@ -210,12 +210,14 @@ set of the tick. last is the last word issued on the axis, which is 0 after
 a hard reset and is kept by a soft reset. The clamp is applied last, so
 every word lies within the limits of its own tick when LO ≤ HI. With LO >
 HI every word is HI. Consecutive words differ by at most SLEW, except where
-a commit narrows the limits and the clamp moves the word into them. With
+the last word lies outside the tick's limits (after a commit narrowed them)
+and the clamp moves the new word to LO or HI. With
 SLEW = 0 the word moves only when the clamp moves it.
 
 A tick on which over_hi or under_lo is set on either axis is a limit hit
-(STATUS.LIMIT, CNT_LIMIT). The flags of the last word issued are the
-anti-windup flags of the next law update.
+(STATUS.LIMIT, CNT_LIMIT). The flags of the last tick on which the law ran
+are the anti-windup flags of the next law update. The TRACK entry load, a
+soft reset and a hard reset clear them.
 
 5 Modes
 -------

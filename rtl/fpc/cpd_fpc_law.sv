@@ -371,8 +371,10 @@ module cpd_fpc_law
           y1_r[k] <= '0;
           y2_r[k] <= '0;
         end
-        base_r <= i_srst_clear ? '0 : drive_word[a];
-        v_r    <= i_srst_clear ? '0 : drive_word[a];
+        base_r      <= i_srst_clear ? '0 : drive_word[a];
+        v_r         <= i_srst_clear ? '0 : drive_word[a];
+        windup_hi_r <= 1'b0;
+        windup_lo_r <= 1'b0;
       end else if (commit) begin
         for (int k = 0; k < NUM_SECTIONS; k++) begin
           if (i_cfg.sect[a][k].bypass) begin

@@ -46,6 +46,8 @@ class LawRef:
         self.y2 = [row[:] for row in zero]
         self.base = [0] * NUM_AXES
         self.v = [0] * NUM_AXES
+        self.over = [False] * NUM_AXES
+        self.under = [False] * NUM_AXES
 
     def load(self):
         self.clear_states()
