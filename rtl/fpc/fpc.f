@@ -13,5 +13,7 @@ rtl/fpc/cpd_fpc_cent.sv
 rtl/fpc/cpd_fpc_law.sv
 rtl/fpc/cpd_fpc_mode.sv
 rtl/fpc/cpd_fpc_out.sv
+rtl/fpc/cpd_fpc_counters.sv
+rtl/fpc/cpd_fpc_stats.sv
 rtl/fpc/cpd_fpc_regs.sv
 rtl/fpc/cpd_fpc_top.sv
