@@ -372,10 +372,10 @@ module cpd_fpc_regs
         written_loop[k] = merge(shadow_loop[k], i_wr_data, i_wr_strb);
       end
     end
-    if (written_loop[L_TICK_TO] < FPC_DATA_W'(TICK_TO_MIN)) begin
+    if (written_loop[L_TICK_TO][TICK_TO_W-1:0] < TICK_TO_W'(TICK_TO_MIN)) begin
       written_loop[L_TICK_TO] = FPC_DATA_W'(TICK_TO_MIN);
     end
-    if (written_loop[L_SIG_MIN] < FPC_DATA_W'(SIG_MIN_MIN)) begin
+    if (written_loop[L_SIG_MIN][SIGMA_W-1:0] < SIGMA_W'(SIG_MIN_MIN)) begin
       written_loop[L_SIG_MIN] = FPC_DATA_W'(SIG_MIN_MIN);
     end
 
