@@ -21,5 +21,7 @@ rtl/fpc/cpd_fpc_spiral.sv
 rtl/fpc/cpd_fpc_mode.sv
 rtl/fpc/cpd_fpc_tlm_fifo.sv
 rtl/fpc/cpd_fpc_out.sv
+rtl/fpc/cpd_fpc_counters.sv
+rtl/fpc/cpd_fpc_stats.sv
 rtl/fpc/cpd_fpc_regs.sv
 rtl/fpc/cpd_fpc_top.sv
