@@ -440,7 +440,8 @@ it lasts, no sample is taken and no tick occurs, and a tick already in the
 engine completes with its drive words. In its last cycle the front (sums,
 sample count, timer, the SPU and TICK_TO in use, which return to those of
 the active set), the law's states, base and v, the mode unit (IDLE, counts,
-spiral, the pending mode request), the statistics sums and every
+spiral, the pending mode request unless a MODE write is accepted in that
+cycle), the statistics sums and every
 telemetry record not yet presented on the stream are cleared. A record
 whose first beat is presented (o_tlm_tvalid high) or has left completes
 with both beats, because a presented beat cannot be withdrawn. A pending set stays

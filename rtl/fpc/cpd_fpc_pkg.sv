@@ -62,7 +62,8 @@ package cpd_fpc_pkg;
   localparam int TICK_TO_MIN = 128;
   localparam int SIG_MIN_MIN = 16;
 
-  // Axis 0 is X and axis 1 is Y in every per-axis array
+  // Axis 0 is X and axis 1 is Y in every per-axis array, quadrant 0 is A
+  // to 3 is D, and matrix[r][c] is the entry MATrc
   localparam int NUM_AXES     = 2;
   localparam int NUM_SECTIONS = 4;
   localparam int NUM_COEFS    = 5;
