@@ -18,7 +18,9 @@ file is JSON with these members:
   sensor_gain     error LSB per drive LSB at the center, 32768 * 2 phi(0) / 256
   registers       list of {name, address, value}, the loop set register words
                   in write order, value being the 32-bit word to write
-  fields          the same values as signed numbers, by field name
+  fields          the same values as signed numbers, by field name, and
+                  INT_DB_HALF_LSB, a deadband of half a drive LSB of spot
+                  motion for the settling tests
   sections        per section: role, shift, bypass, integrator, the
                   quantized b0, b1, b2, a1 and a2, and the designed floats
   predicted       figures of the loop with the quantized coefficients:
@@ -252,12 +254,16 @@ def design(plant):
 # -----------------------------------------------------------------------------
 def register_words(plant, gain, sections, matrix):
     spu = plant["samples_per_update"] - 1
-    # half a drive LSB of spot motion, as u in data units
-    int_db = int(round(0.5 * gain * abs(matrix) / (1 << MAT_SHIFT)))
+    # The reference runs without a deadband, because the residual of a
+    # rejected 10 Hz tone lies below half a drive LSB. The deadband of half a
+    # drive LSB of spot motion, in data units of u, is given for the settling
+    # tests.
+    int_db = 0
+    int_db_half = int(round(0.5 * gain * abs(matrix) / (1 << MAT_SHIFT)))
     fields = {
         "SPU": spu, "TICK_TO": TICK_TO, "DARK": DARK * (spu + 1),
         "SIG_MIN": SIG_MIN, "ACQ_THR": ACQ_THR, "SP_X": 0, "SP_Y": 0,
-        "MAT00": matrix, "MAT01": 0, "MAT10": 0, "MAT11": matrix, "INT_DB": int_db,
+        "MAT00": matrix, "MAT01": 0, "MAT10": 0, "MAT11": matrix, "INT_DB": int_db, "INT_DB_HALF_LSB": int_db_half,
         "DAC_OFFSET": 0, "OFF_K": OFF_K, "OFF_DEC": 0, "TLM_DEC": 0, "TLM_EN": 1,
         "STAT_W": STAT_W, "LO": -LIMIT, "HI": LIMIT, "SLEW": SLEW, "PARK_X": 0, "PARK_Y": 0,
         "SCAN_CX": 0, "SCAN_CY": 0, "SCAN_STEP": SCAN_STEP, "SCAN_RINGS": SCAN_RINGS,

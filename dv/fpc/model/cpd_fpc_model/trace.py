@@ -44,33 +44,37 @@ def parse_run_line(text, number, path):
     return kind, cycle, values
 
 
-def read_run_trace(path):
-    """Yield (cycle, [(kind, values), ...]) for every cycle named in the trace."""
-    with open(path, encoding="ascii") as handle:
-        events = []
-        last = -1
-        ended = False
-        for number, raw in enumerate(handle, 1):
-            text = raw.strip()
-            if not text:
-                continue
-            if ended:
-                raise TraceError(f"{path}:{number}: record after the end of the run")
-            kind, cycle, values = parse_run_line(text, number, path)
-            if cycle < last:
-                raise TraceError(f"{path}:{number}: cycle {cycle} is out of order")
-            if cycle != last and events:
-                yield last, events
-                events = []
-            last = cycle
-            events.append((kind, values))
-            ended = kind == "E"
-        if events:
+def parse_run_lines(lines, path, partial=False):
+    """Yield (cycle, [(kind, values), ...]) for every cycle named in a trace."""
+    events = []
+    last = -1
+    ended = False
+    for number, raw in enumerate(lines, 1):
+        text = raw.strip()
+        if not text:
+            continue
+        if ended:
+            raise TraceError(f"{path}:{number}: record after the end of the run")
+        kind, cycle, values = parse_run_line(text, number, path)
+        if cycle < last:
+            raise TraceError(f"{path}:{number}: cycle {cycle} is out of order")
+        if cycle != last and events:
             yield last, events
-        if last < 0:
-            raise TraceError(f"{path}: empty run trace")
-        if not ended:
-            raise TraceError(f"{path}: run trace has no end record")
+            events = []
+        last = cycle
+        events.append((kind, values))
+        ended = kind == "E"
+    if events:
+        yield last, events
+    if last < 0:
+        raise TraceError(f"{path}: empty run trace")
+    if not ended and not partial:
+        raise TraceError(f"{path}: run trace has no end record")
+
+
+def read_run_trace(path):
+    with open(path, encoding="ascii") as handle:
+        yield from parse_run_lines(handle, path)
 
 
 # -----------------------------------------------------------------------------
