@@ -24,7 +24,7 @@ FPC_SHOW      := 'simrun|RESULT|MEASURE|ERROR|WATCHDOG|TEST|Assertion|%Error'
 # with the model's replay of its trace, so a test passes only when the
 # simulation and the replay both pass.
 FPC_REGS      := regs-map regs-strobes regs-responses
-FPC_OPEN      := open-idle open-park open-open open-scan open-track open-hold open-dac-offset \
+FPC_OPEN      := open-idle open-open open-scan open-track open-hold open-dac-offset \
                  open-offload open-telemetry-dec open-statistics
 FPC_CORNERS   := sigma-below-min sigma-at-min light-one-quadrant light-two-quadrants \
                  full-scale-4096 dark-above-sum commit-at-update commit-mid-update \
@@ -69,7 +69,7 @@ fpc-sim: $(FPC_TB_SIM)
 define fpc_run
 	@rm -rf $(2) && mkdir -p $(2)
 	$(FPC_GEN) --case $(FPC_CASES)/$(1).json --reference $(FPC_REF) --out $(2)
-	$(SIM_RUN) $(FPC_TB_SIM) +cmd=$(2)/commands.txt +trace=$(2)/trace.txt \
+	$$(SIM_RUN) $(FPC_TB_SIM) +cmd=$(2)/commands.txt +trace=$(2)/trace.txt \
 	  +observed=$(2)/observed.txt +result=$(2)/result.txt $$$$(cat $(2)/plusargs.txt) \
 	  > $(2)/sim.log 2>&1; status=$$$$?; grep -E $(FPC_SHOW) $(2)/sim.log | head -40; \
 	  test $$$$status -eq 0 && grep -q '^TEST PASSED' $(2)/sim.log

@@ -227,6 +227,8 @@ class Model:
         decision = self.mode.tick(loop, request, cent.dark, good)
         if decision.load:
             self.law.load(self.last)
+            self.over_hi = [False, False]
+            self.under_lo = [False, False]
         mode = decision.mode
         ran = mode == MODE_TRACK and not cent.dark
 
@@ -248,12 +250,16 @@ class Model:
             targets = self.last
 
         # drive stage
+        # The anti-windup flags are those of the last tick on which the law ran
         words = [0, 0]
         flags = [0, 0]
         for axis in range(2):
-            words[axis], self.over_hi[axis], self.under_lo[axis] = drive_stage(
+            words[axis], over_hi, under_lo = drive_stage(
                 targets[axis], self.last[axis], loop.lo[axis], loop.hi[axis], loop.slew)
-            flags[axis] = int(self.over_hi[axis] or self.under_lo[axis])
+            flags[axis] = int(over_hi or under_lo)
+            if ran:
+                self.over_hi[axis] = over_hi
+                self.under_lo[axis] = under_lo
         self.last = words
 
         # law states and statistics
@@ -327,6 +333,8 @@ class Model:
         if self.pending_stage == PENDING_TAKEN:
             self.pending_stage = PENDING_WAITING
         self.law.clear()
+        self.over_hi = [False, False]
+        self.under_lo = [False, False]
         self.mode.clear()
         self.request = None
         self.stat_sums = [0, 0]
