@@ -67,9 +67,33 @@ module cpd_fpc_cover
   assign tlm_tready  = cpd_fpc_tb.tlm_tready;
   assign tlm_tlast   = cpd_fpc_tb.tlm_tlast;
   assign irq         = cpd_fpc_tb.irq;
-  assign wr_en       = cpd_fpc_tb.u_dut.wr_en;
-  assign wr_addr     = cpd_fpc_tb.u_dut.wr_addr;
-  assign wr_data     = cpd_fpc_tb.u_dut.wr_data;
+
+  // Writes as accepted on the port, in the cycle of the later handshake
+  logic aw_taken;
+  logic w_taken;
+  logic [FPC_ADDR_W-1:0] aw_addr;
+  logic [FPC_DATA_W-1:0] w_data;
+
+  assign wr_en   = rst_n && (aw_taken || (cpd_fpc_tb.awvalid && cpd_fpc_tb.awready)) &&
+                   (w_taken || (cpd_fpc_tb.wvalid && cpd_fpc_tb.wready));
+  assign wr_addr = aw_taken ? aw_addr : cpd_fpc_tb.awaddr;
+  assign wr_data = w_taken ? w_data : cpd_fpc_tb.wdata;
+
+  always @(posedge clk) begin
+    if (!rst_n || wr_en) begin
+      aw_taken <= 1'b0;
+      w_taken  <= 1'b0;
+    end else begin
+      if (cpd_fpc_tb.awvalid && cpd_fpc_tb.awready) begin
+        aw_taken <= 1'b1;
+        aw_addr  <= cpd_fpc_tb.awaddr;
+      end
+      if (cpd_fpc_tb.wvalid && cpd_fpc_tb.wready) begin
+        w_taken <= 1'b1;
+        w_data  <= cpd_fpc_tb.wdata;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Ticks and centroid
@@ -82,13 +106,14 @@ module cpd_fpc_cover
   c_overrun : cover property (@(posedge clk) overrun);
   c_overrun_busy : cover property (@(posedge clk) overrun && busy);
   c_take_set : cover property (@(posedge clk) tick_valid && tick.take_set);
+  // tick_valid is step 0 of the engine, the cycle after the tick
   c_commit_at_tick : cover property (@(posedge clk)
-                                     tick_valid && wr_en && wr_addr == FREG_CTRL && wr_data[0]);
+                                     tick_valid && $past(wr_en && wr_addr == FREG_CTRL && wr_data[0]));
   c_commit_pending_commit : cover property (@(posedge clk)
                                             pend_valid && wr_en && wr_addr == FREG_CTRL &&
                                             wr_data[0]);
   c_request_at_tick : cover property (@(posedge clk)
-                                      tick_valid && wr_en && wr_addr == FREG_MODE);
+                                      tick_valid && $past(wr_en && wr_addr == FREG_MODE));
   c_sample_first_cycle : cover property (@(posedge clk) $rose(rst_n) && qd_valid);
 
   // ---------------------------------------------------------------------------
@@ -136,8 +161,10 @@ module cpd_fpc_cover
   // Resets
   // ---------------------------------------------------------------------------
   c_srst_busy : cover property (@(posedge clk) srst_hold && busy);
-  c_srst_half_record : cover property (@(posedge clk) srst_hold && tlm_tvalid && tlm_tlast);
-  c_reset_busy : cover property (@(posedge clk) $fell(rst_n) && busy);
-  c_reset_half_record : cover property (@(posedge clk) $fell(rst_n) && tlm_tvalid && tlm_tlast);
+  c_srst_half_record : cover property (@(posedge clk)
+                                       srst_hold && tlm_tvalid && tlm_tlast && !tlm_tready);
+  c_reset_busy : cover property (@(posedge clk) !rst_n && $past(rst_n && busy));
+  c_reset_half_record : cover property (@(posedge clk)
+                                        !rst_n && $past(rst_n && tlm_tvalid && tlm_tlast));
 
 endmodule

@@ -116,6 +116,8 @@ module cpd_fpc_measure
   // ---------------------------------------------------------------------------
   // Results
   // ---------------------------------------------------------------------------
+  // A missed figure does not fail the run, so that the replay still runs. The
+  // make target of the figure reads the result lines and fails instead.
   function automatic void fail(input string text);
     $display("MEASURE ERROR: %s", text);
     errors++;
@@ -128,7 +130,6 @@ module cpd_fpc_measure
                      pass ? "pass" : "FAIL");
     $display("%s", line);
     if (result_fd != 0) $fdisplay(result_fd, "%s", line);
-    if (!pass) errors++;
   endfunction
 
   // Records must be one per tick with no gap, or a figure drawn from them
@@ -263,6 +264,29 @@ module cpd_fpc_measure
     return -1;
   endfunction
 
+  // Error of one axis averaged over the records from first to i, at most
+  // AVERAGE of them. The shot noise of one update is about 130 error LSB
+  // rms at full signal, so a settled error is judged on the average.
+  localparam int AVERAGE = 16;
+
+  function automatic real mean_error(input int i, input int first, input bit axis);
+    real sum;
+    int  start;
+    start = (i - AVERAGE + 1 > first) ? i - AVERAGE + 1 : first;
+    sum   = 0.0;
+    for (int k = start; k <= i; k++) sum += real'(axis ? records[k].ey : records[k].ex);
+    return sum / real'(i - start + 1);
+  endfunction
+
+  function automatic bit settled_at(input int i, input int first, input int error_max);
+    real mean_x;
+    real mean_y;
+    mean_x = mean_error(i, first, 1'b0);
+    mean_y = mean_error(i, first, 1'b1);
+    return mean_x * mean_x <= real'(error_max) * real'(error_max) &&
+           mean_y * mean_y <= real'(error_max) * real'(error_max);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Limit cycle
   // ---------------------------------------------------------------------------
@@ -324,7 +348,6 @@ module cpd_fpc_measure
     int  recovered;
     bit  at_low;
     bit  crossed;
-    int  value;
     tick  = tick_of_cycle(removal_cycle);
     first = record_of_tick(tick);
     if (tick < 0 || first < 1) begin
@@ -341,10 +364,9 @@ module cpd_fpc_measure
     end
     recovered = -1;
     crossed   = 1'b0;
-    for (int i = first; i < records.size(); i++) begin
-      value = records[i].ex;
+    for (int i = first; i < records.size() && !records[i].timeout; i++) begin
       if (records[i].x == (at_low ? high : low)) crossed = 1'b1;
-      if ((value > error_max || value < -error_max) || records[i].dark) recovered = -1;
+      if (!settled_at(i, first, error_max) || records[i].dark) recovered = -1;
       else if (recovered < 0) recovered = i - first;
     end
     $display("MEASURE antiwindup held %0d ticks at %0d, recovered after %0d, opposite limit %0b",
@@ -423,10 +445,8 @@ module cpd_fpc_measure
     last_x  = records[track-1].x;
     last_y  = records[track-1].y;
     settled = -1;
-    for (int i = track; i < records.size(); i++) begin
-      if (records[i].ex > error_max || records[i].ex < -error_max || records[i].ey > error_max ||
-          records[i].ey < -error_max || records[i].mode != MODE_TRACK)
-        settled = -1;
+    for (int i = track; i < records.size() && !records[i].timeout; i++) begin
+      if (!settled_at(i, track, error_max) || records[i].mode != MODE_TRACK) settled = -1;
       else if (settled < 0) settled = i - track;
     end
     // tolerance widens the window around the nearest point, in scan steps

@@ -291,6 +291,34 @@ module cpd_fpc_tb
     end
   endtask
 
+  // Lets the first beat of the next record go and stalls the second, so a
+  // reset can meet a record half sent. The sink samples its hold bit half a
+  // cycle after each edge, so the bit is changed a quarter cycle after one.
+  task automatic half_record(input longint limit);
+    longint start;
+    start = cycle;
+    u_sink.set_hold(1'b1);
+    @(posedge clk);
+    #0.25;
+    while (!(tlm_tvalid && !tlm_tlast)) begin
+      if (cycle - start > limit) begin
+        tb_error("no record presented to send half of");
+        #0.25;
+        return;
+      end
+      @(posedge clk);
+      #0.25;
+    end
+    u_sink.set_hold(1'b0);
+    @(posedge clk);
+    #0.25;
+    u_sink.set_hold(1'b1);
+    @(posedge clk);
+    #0.25;
+    if (!(tlm_tvalid && tlm_tlast)) tb_error("second beat of the record not presented");
+    #0.25;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Register reads at the end of the run
   // ---------------------------------------------------------------------------
@@ -507,6 +535,9 @@ module cpd_fpc_tb
           end
           default: tb_error($sformatf("unknown plant setting %s", name));
         endcase
+      end else if (op == "half_record") begin
+        fields = $fscanf(fd, "%d", limit);
+        half_record(limit);
       end else if (op == "sink_seed") begin
         fields = $fscanf(fd, "%d", value);
         u_sink.set_seed(value[31:0]);

@@ -209,7 +209,13 @@ class Scenario:
 
     def assign(self, registers, setting):
         key, text = setting.split("=", 1)
-        value = parse_int(text)
+        if text.startswith("ref."):
+            # a named figure of the reference file, such as INT_DB_HALF_LSB
+            if self.reference is None:
+                sys.exit("the scenario needs the reference controller")
+            value = int(self.reference[2]["fields"][text[4:]])
+        else:
+            value = parse_int(text)
         if key in FIELDS:
             register, low, width, _ = FIELDS[key]
             mask = ((1 << width) - 1) << low
