@@ -21,5 +21,6 @@ Cannes-SCPPM Datasheet
    interface
    fpc/controller
    fpc/interface
+   fpc/verification
    verification
    design_review

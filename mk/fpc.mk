@@ -33,7 +33,7 @@ FPC_CORNERS   := sigma-below-min sigma-at-min light-one-quadrant light-two-quadr
                  timeout-at-limit telemetry-hold narrow-limits-idle narrow-limits-open \
                  narrow-limits-scan narrow-limits-track narrow-limits-hold open-beyond-limits \
                  scan-beyond-limits los-samples-arriving los-samples-stopped scan-fail-restart \
-                 scan-fail-idle hold-max-scan hold-max-idle
+                 scan-fail-idle scan-dwell-below-acq hold-max-scan hold-max-idle
 FPC_RESETS    := reset-alone reset-mid-traffic reset-first-cycle srst-alone srst-mid-traffic \
                  srst-first-cycle
 FPC_CLOSED    := closed-track closed-reference
@@ -121,5 +121,11 @@ fpc-$(1): $(addprefix fpc-case-,$(FPC_TARGET_CASES_$(1)))
 endef
 
 $(foreach target,$(FPC_TARGETS),$(eval $(call fpc_target,$(target))))
+
+# The targets of under a minute each run in make test as well. Acquisition
+# runs about 170,000 updates and stays outside.
+FPC_TARGETS_CI := rate latency ratio rejection limit-cycle antiwindup
+
+TESTS += $(addprefix fpc-,$(FPC_TARGETS_CI))
 
 fpc-targets: $(addprefix fpc-,$(FPC_TARGETS))
