@@ -68,7 +68,7 @@ fpc-sim: $(FPC_TB_SIM)
 # sequences, the bench runs them, and the model replays the trace.
 define fpc_run
 	@rm -rf $(2) && mkdir -p $(2)
-	$(FPC_GEN) --case $(FPC_CASES)/$(1).json --reference $(FPC_REF) --out $(2)
+	$(FPC_GEN) --case $(FPC_CASES)/$(1).json --reference $(FPC_REF) --out $(2) $(3)
 	$$(SIM_RUN) $(FPC_TB_SIM) +cmd=$(2)/commands.txt +trace=$(2)/trace.txt \
 	  +observed=$(2)/observed.txt +result=$(2)/result.txt $$$$(cat $(2)/plusargs.txt) \
 	  > $(2)/sim.log 2>&1; status=$$$$?; grep -E $(FPC_SHOW) $(2)/sim.log | head -40; \
@@ -83,6 +83,40 @@ $(call fpc_run,$(1),$(FPC_TB_BUILD)/$(1))
 endef
 
 $(foreach name,$(FPC_SCENARIOS),$(eval $(call fpc_scenario,$(name))))
+
+# -----------------------------------------------------------------------------
+# Plant check
+# -----------------------------------------------------------------------------
+# The plant's normal distribution against SciPy, over -12 to +12 sigma
+TESTS += test-fpc-plant-phi
+
+.PHONY: test-fpc-plant-phi
+
+define fpc_plant_phi
+test-fpc-plant-phi: $(FPC_TB_SIM)
+$(call fpc_run,plant-phi,$(FPC_TB_BUILD)/plant-phi)
+	$(FPC_GEN) --check-phi $(FPC_TB_BUILD)/plant-phi/phi.txt
+endef
+
+$(eval $(fpc_plant_phi))
+
+# -----------------------------------------------------------------------------
+# More random seeds
+# -----------------------------------------------------------------------------
+# Each seed runs the random case under another sequence name, outside make
+# test, for example make fpc-random FPC_RAND_SEEDS="24 25 26".
+FPC_RAND_SEEDS ?= $(shell seq 4 23)
+
+.PHONY: fpc-random $(addprefix fpc-random-,$(FPC_RAND_SEEDS))
+
+define fpc_random
+fpc-random-$(1): $(FPC_TB_SIM)
+$(call fpc_run,random-1,$(FPC_TB_BUILD)/random-seed-$(1),--seed random-$(1))
+endef
+
+$(foreach seed,$(FPC_RAND_SEEDS),$(eval $(call fpc_random,$(seed))))
+
+fpc-random: $(addprefix fpc-random-,$(FPC_RAND_SEEDS))
 
 # -----------------------------------------------------------------------------
 # Targets

@@ -118,7 +118,8 @@ double-precision real.
 Spot. The spot position is the deflection divided by 256 plus the
 disturbance, in units of the spot's rms radius sigma. The quadrant shares
 come from the normal distribution function, computed by Hart's rational
-approximation, whose error is below 1e-14. An optional detector window of
+approximation. Its largest error against SciPy from -12 to +12 sigma is
+2.2e-16, against a limit of 1e-7 (test-fpc-plant-phi). An optional detector window of
 half-width W sigma removes the light outside the detector, so that a spot
 far from the center gives little signal. It is used by the acquisition
 cases (W = 1.2) and is off elsewhere.
@@ -371,7 +372,8 @@ The following were not run:
 
 - The tick timeout at its largest value (2^24 - 1 cycles), only at its
   floor.
-- Random cases beyond the three seeds of make test.
+- Random cases beyond the three seeds of make test, except the twenty seeds
+  4 to 23 of make fpc-random, which were run once and passed.
 - Line and branch coverage of the controller's units, and a check of these
   cover points as a make target. The counts were read by hand from one
   test run, and c_reset_half_record was hit only once the half-sent record

@@ -112,6 +112,22 @@ module cpd_fpc_plant
     return (x > 0.0) ? 1.0 - p : p;
   endfunction
 
+  // Values from -12 to +12 sigma for the check against SciPy
+  function automatic void dump_phi(input string path);
+    int fd;
+    real x;
+    fd = $fopen(path, "w");
+    if (fd == 0) begin
+      error($sformatf("cannot open %s", path));
+      return;
+    end
+    for (int i = -24000; i <= 24000; i++) begin
+      x = real'(i) / 2000.0;
+      $fdisplay(fd, "%.17g %.17g", x, phi(x));
+    end
+    $fclose(fd);
+  endfunction
+
   // Share of the spot on the positive and negative half of one axis. With a
   // window the detector ends at +-window sigma, so a spot far off the center
   // gives little light.

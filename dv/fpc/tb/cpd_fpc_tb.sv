@@ -519,6 +519,9 @@ module cpd_fpc_tb
       end else if (op == "plant_log") begin
         fields = $fscanf(fd, "%s", name);
         u_qd.u_plant.open_log(name);
+      end else if (op == "phi_dump") begin
+        fields = $fscanf(fd, "%s", name);
+        u_qd.u_plant.dump_phi(name);
       end else if (op == "plant_clear") begin
         u_qd.u_plant.clear();
       end else if (op == "plant_set") begin

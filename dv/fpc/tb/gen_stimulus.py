@@ -576,14 +576,42 @@ def random_steps(case, scenario, rng):
 
 
 # -----------------------------------------------------------------------------
+# Plant check
+# -----------------------------------------------------------------------------
+PHI_LIMIT = 1e-7
+
+
+def check_phi(path):
+    """Largest error of the plant's normal distribution against SciPy."""
+    from scipy.special import ndtr
+    values = np.loadtxt(path)
+    if values.ndim != 2 or values.shape[0] < 1000:
+        print(f"{path}: too few points")
+        return 1
+    error = np.abs(values[:, 1] - ndtr(values[:, 0]))
+    worst = int(np.argmax(error))
+    passed = error[worst] <= PHI_LIMIT
+    print(f"RESULT plant-phi max_error {error[worst]:.3g} at {values[worst, 0]:g} sigma over "
+          f"{values.shape[0]} points limit {PHI_LIMIT:g} {'pass' if passed else 'FAIL'}")
+    return 0 if passed else 1
+
+
+# -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--case", required=True)
-    parser.add_argument("--reference", required=True)
-    parser.add_argument("--out", required=True)
+    parser.add_argument("--case")
+    parser.add_argument("--reference")
+    parser.add_argument("--out")
+    parser.add_argument("--seed", help="sequence name that replaces the case's seed")
+    parser.add_argument("--check-phi", metavar="DUMP",
+                        help="compare the plant's normal distribution dump with SciPy")
     args = parser.parse_args()
+    if args.check_phi:
+        sys.exit(check_phi(args.check_phi))
+    if not (args.case and args.reference and args.out):
+        parser.error("--case, --reference and --out are needed")
 
     with open(args.case, encoding="utf-8") as handle:
         case = json.load(handle)
@@ -596,6 +624,9 @@ def main():
 
     scenario = Scenario(args.out, reference)
     name = case.get("name", os.path.splitext(os.path.basename(args.case))[0])
+    if args.seed:
+        case["seed"] = args.seed
+        name = args.seed
     rng = np.random.default_rng(seed_of(case.get("seed", name)))
 
     # sink
@@ -639,7 +670,7 @@ def main():
     elif generator:
         sys.exit(f"unknown generator {generator}")
     for text in steps:
-        scenario.step(text)
+        scenario.step(text.replace("{out}", args.out))
     if not any(line.startswith("finish") for line in scenario.lines):
         scenario.emit(f"finish {case.get('finish_gap', 128)}")
 
