@@ -15,7 +15,7 @@ TESTS += test-fpc-model test-fpc-ref
 # Self-tests
 # -----------------------------------------------------------------------------
 test-fpc-model:
-	$(FPC_MODEL_TEST) -m unittest discover -s tests -p 'test_*.py' -v
+	$(FPC_MODEL_TEST) -m unittest discover -s tests -t . -p 'test_*.py' -v
 
 # -----------------------------------------------------------------------------
 # Reference controller

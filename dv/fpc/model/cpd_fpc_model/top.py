@@ -140,7 +140,22 @@ class Model:
     # Run trace
     # -------------------------------------------------------------------------
     def run(self, trace):
+        queue = self.queue
         for cycle, events in trace:
+            # A sample that neither ends an update nor meets a timeout or an
+            # internal event is only summed.
+            front = self.front
+            if (len(events) == 1 and events[0][0] == "S" and front.count + 1 < front.samples
+                    and cycle - front.reference < front.tick_to and (not queue or queue[0][0] > cycle)
+                    and cycle > self.halt_until and cycle > self.soft_until and self.srst is None):
+                sample = events[0][1]
+                sums = front.sums
+                sums[0] += sample[0]
+                sums[1] += sample[1]
+                sums[2] += sample[2]
+                sums[3] += sample[3]
+                front.count += 1
+                continue
             if self.end_cycle is not None:
                 raise ModelError(f"cycle {cycle} after the end of the run")
             self.run_until(cycle)

@@ -24,7 +24,16 @@ RUN_FIELDS = {
 
 def parse_run_line(text, number, path):
     fields = text.split()
-    kind = fields[0]
+    if len(fields) == 6 and fields[0] == "S":
+        try:
+            values = [int(fields[2]), int(fields[3]), int(fields[4]), int(fields[5])]
+            cycle = int(fields[1])
+        except ValueError:
+            raise TraceError(f"{path}:{number}: cannot parse '{text}'") from None
+        if cycle < 0 or min(values) < 0 or max(values) > 0xFFFF:
+            raise TraceError(f"{path}:{number}: value out of range in '{text}'")
+        return "S", cycle, values
+    kind = fields[0] if fields else ""
     layout = RUN_FIELDS.get(kind)
     if layout is None or len(fields) != len(layout) + 2:
         raise TraceError(f"{path}:{number}: cannot parse '{text}'")
