@@ -69,12 +69,9 @@ class Front:
     def start_with(self, sample):
         """First sample of an update, taken in a timeout cycle.
 
-        Returns True when it completes an update under a D of one.
+        Under a D of one that update would complete in the timeout cycle, so
+        its sample is discarded.
         """
-        self.sums = list(sample)
-        self.count = 1
-        if self.count >= self.samples:
-            self.count = 0
-            self.sums = [0, 0, 0, 0]
-            return True
-        return False
+        if self.samples > 1:
+            self.sums = list(sample)
+            self.count = 1

@@ -77,6 +77,8 @@ class Model:
         self.last = [0, 0]
         self.over_hi = [False, False]
         self.under_lo = [False, False]
+        self.windup_hi = [False, False]
+        self.windup_lo = [False, False]
         self.offload = [0, 0]
         self.tick_number = 0
         self.request = None
@@ -212,11 +214,10 @@ class Model:
         if self.pending_stage == PENDING_WAITING:
             front.take(LoopSet(self.pending))
             self.pending_stage = PENDING_TAKEN
-        # A one-sample update begun in a timeout cycle cannot be a tick of that
-        # cycle, so it is taken as dropped.
-        if first is not None and front.start_with(first):
-            self.counters[regs.CN_OVERRUN].event(cycle + WINDOW_OVER[0], cycle + WINDOW_OVER[1])
-            self.status[regs.ST_OVERRUN].event(cycle + WINDOW_OVER[0], cycle + WINDOW_OVER[1])
+        # A one-sample update begun in a timeout cycle would complete in that
+        # cycle, so its sample is discarded.
+        if first is not None:
+            front.start_with(first)
 
     # -------------------------------------------------------------------------
     # Engine
@@ -242,13 +243,15 @@ class Model:
         decision = self.mode.tick(loop, request, cent.dark, good)
         if decision.load:
             self.law.load(self.last)
+            self.windup_hi = [False, False]
+            self.windup_lo = [False, False]
         mode = decision.mode
         ran = mode == MODE_TRACK and not cent.dark
 
         # targets
         if ran:
-            law_words, errors, states = self.law.run(loop, cent.ex, cent.ey, self.over_hi,
-                                                     self.under_lo)
+            law_words, errors, states = self.law.run(loop, cent.ex, cent.ey, self.windup_hi,
+                                                     self.windup_lo)
         if mode == MODE_IDLE:
             targets = loop.park
         elif mode == MODE_OPEN:
@@ -275,6 +278,8 @@ class Model:
         if ran:
             self.law.states = states
             self.law.v = list(law_words)
+            self.windup_hi = list(self.over_hi)
+            self.windup_lo = list(self.under_lo)
             self.stat_sums[0] += errors[0] * errors[0]
             self.stat_sums[1] += errors[1] * errors[1]
             self.stat_count += 1
@@ -342,6 +347,8 @@ class Model:
         if self.pending_stage == PENDING_TAKEN:
             self.pending_stage = PENDING_WAITING
         self.law.clear()
+        self.windup_hi = [False, False]
+        self.windup_lo = [False, False]
         self.mode.clear()
         self.request = None
         self.stat_sums = [0, 0]
