@@ -77,6 +77,8 @@ class Model:
         self.last = [0, 0]
         self.over_hi = [False, False]
         self.under_lo = [False, False]
+        self.windup_hi = [False, False]
+        self.windup_lo = [False, False]
         self.offload = [0, 0]
         self.tick_number = 0
         self.request = None
@@ -140,7 +142,22 @@ class Model:
     # Run trace
     # -------------------------------------------------------------------------
     def run(self, trace):
+        queue = self.queue
         for cycle, events in trace:
+            # A sample that neither ends an update nor meets a timeout or an
+            # internal event is only summed.
+            front = self.front
+            if (len(events) == 1 and events[0][0] == "S" and front.count + 1 < front.samples
+                    and cycle - front.reference < front.tick_to and (not queue or queue[0][0] > cycle)
+                    and cycle > self.halt_until and cycle > self.soft_until and self.srst is None):
+                sample = events[0][1]
+                sums = front.sums
+                sums[0] += sample[0]
+                sums[1] += sample[1]
+                sums[2] += sample[2]
+                sums[3] += sample[3]
+                front.count += 1
+                continue
             if self.end_cycle is not None:
                 raise ModelError(f"cycle {cycle} after the end of the run")
             self.run_until(cycle)
@@ -197,11 +214,10 @@ class Model:
         if self.pending_stage == PENDING_WAITING:
             front.take(LoopSet(self.pending))
             self.pending_stage = PENDING_TAKEN
-        # A one-sample update begun in a timeout cycle cannot be a tick of that
-        # cycle, so it is taken as dropped.
-        if first is not None and front.start_with(first):
-            self.counters[regs.CN_OVERRUN].event(cycle + WINDOW_OVER[0], cycle + WINDOW_OVER[1])
-            self.status[regs.ST_OVERRUN].event(cycle + WINDOW_OVER[0], cycle + WINDOW_OVER[1])
+        # A one-sample update begun in a timeout cycle would complete in that
+        # cycle, so its sample is discarded.
+        if first is not None:
+            front.start_with(first)
 
     # -------------------------------------------------------------------------
     # Engine
@@ -227,15 +243,15 @@ class Model:
         decision = self.mode.tick(loop, request, cent.dark, good)
         if decision.load:
             self.law.load(self.last)
-            self.over_hi = [False, False]
-            self.under_lo = [False, False]
+            self.windup_hi = [False, False]
+            self.windup_lo = [False, False]
         mode = decision.mode
         ran = mode == MODE_TRACK and not cent.dark
 
         # targets
         if ran:
-            law_words, errors, states = self.law.run(loop, cent.ex, cent.ey, self.over_hi,
-                                                     self.under_lo)
+            law_words, errors, states = self.law.run(loop, cent.ex, cent.ey, self.windup_hi,
+                                                     self.windup_lo)
         if mode == MODE_IDLE:
             targets = loop.park
         elif mode == MODE_OPEN:
@@ -250,22 +266,20 @@ class Model:
             targets = self.last
 
         # drive stage
-        # The anti-windup flags are those of the last tick on which the law ran
         words = [0, 0]
         flags = [0, 0]
         for axis in range(2):
-            words[axis], over_hi, under_lo = drive_stage(
+            words[axis], self.over_hi[axis], self.under_lo[axis] = drive_stage(
                 targets[axis], self.last[axis], loop.lo[axis], loop.hi[axis], loop.slew)
-            flags[axis] = int(over_hi or under_lo)
-            if ran:
-                self.over_hi[axis] = over_hi
-                self.under_lo[axis] = under_lo
+            flags[axis] = int(self.over_hi[axis] or self.under_lo[axis])
         self.last = words
 
         # law states and statistics
         if ran:
             self.law.states = states
             self.law.v = list(law_words)
+            self.windup_hi = list(self.over_hi)
+            self.windup_lo = list(self.under_lo)
             self.stat_sums[0] += errors[0] * errors[0]
             self.stat_sums[1] += errors[1] * errors[1]
             self.stat_count += 1
@@ -333,8 +347,8 @@ class Model:
         if self.pending_stage == PENDING_TAKEN:
             self.pending_stage = PENDING_WAITING
         self.law.clear()
-        self.over_hi = [False, False]
-        self.under_lo = [False, False]
+        self.windup_hi = [False, False]
+        self.windup_lo = [False, False]
         self.mode.clear()
         self.request = None
         self.stat_sums = [0, 0]
