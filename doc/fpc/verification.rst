@@ -192,11 +192,12 @@ timeout-at-limit      TICK_TO at its floor of 128: updates in the timeout cycle
                       and one cycle after it, a sample in the timeout cycle at
                       D = 2
 telemetry-hold        Telemetry backpressure held for 10,000 ticks
-narrow-limits-idle    Limits narrowed from ±1,000 to ±500 and then crossed
-narrow-limits-open    (LO above HI) by commits with the drive at 900, in each
-narrow-limits-scan    mode (F1)
-narrow-limits-track
-narrow-limits-hold
+narrow-limits-idle    Limits narrowed from ±1,000 to ±500 by a commit with the
+                      IDLE drive at 900, then crossed (LO above HI) (F1)
+narrow-limits-open    The same in OPEN (F1)
+narrow-limits-scan    The same in SCAN (F1)
+narrow-limits-track   The same in TRACK (F1)
+narrow-limits-hold    The same in HOLD (F1)
 open-beyond-limits    OPEN drive registers beyond the limits (F1)
 scan-beyond-limits    Spiral rings beyond the limits (F1)
 los-samples-arriving  Loss of signal on dark updates with samples arriving,
@@ -252,43 +253,51 @@ The cover points of the following table are properties in cpd_fpc_cover on
 the ports and the nets of cpd_fpc_top. Their counts are read from the
 coverage data of the test run.
 
-======================== ======================================================
-Cover point              Event
-======================== ======================================================
-c_tick_update            Tick of an update
-c_tick_timeout           Timeout tick
-c_tick_dark              Dark update
-c_ratio_plus_one         e_x of +32,767
-c_ratio_minus_one        e_x of -32,768
-c_overrun                Update dropped as an overrun
-c_overrun_busy           Overrun with the engine busy
-c_take_set               Tick that makes a pending set active
-c_commit_at_tick         Commit accepted in the cycle of a tick
-c_commit_pending_commit  Commit accepted while a set is pending
-c_request_at_tick        Mode request accepted in the cycle of a tick
-c_sample_first_cycle     Sample in the first cycle after a hard reset
-c_mode_idle to c_mode_hold  Tick in each of the five modes
-c_track_load             TRACK entry load
-c_acquired               Entry to TRACK
-c_acquired_from_hold     Entry to TRACK from HOLD
-c_loss                   Loss of signal
-c_hold_by_loss           HOLD entered by loss of signal
-c_scan_fail              End of the spiral
-c_hold_to_scan           HOLD_MAX to SCAN
-c_hold_to_idle           HOLD to IDLE
-c_over_hi_x, _y          Target above HI on each axis
-c_under_lo_x, _y         Target below LO on each axis
-c_limit_idle, _open,     Limit hit in IDLE, OPEN, SCAN and HOLD
-_scan, _hold
-c_tlm_drop               Telemetry record dropped
-c_tlm_stall              First or second beat stalled
-c_tlm_stall_last         Second beat stalled
-c_irq                    Rise of o_irq
-c_srst_busy              Soft reset while the engine is busy
-c_srst_half_record       Soft reset with a second beat stalled
-c_reset_busy             Hard reset while the engine is busy
-c_reset_half_record      Hard reset with a second beat stalled
-======================== ======================================================
+======================= ============================================ =======
+Cover point             Event                                        Hits
+======================= ============================================ =======
+c_tick_update           Tick of an update                            7111
+c_tick_timeout          Timeout tick                                 10472
+c_tick_dark             Dark update                                  1284
+c_ratio_plus_one        e_x of +32,767                               56
+c_ratio_minus_one       e_x of -32,768                               32
+c_overrun               Update dropped as an overrun                 298
+c_overrun_busy          Overrun with the engine busy                 278
+c_take_set              Tick that makes a pending set active         104
+c_commit_at_tick        Commit accepted in the cycle of a tick       17
+c_commit_pending_commit Commit accepted while a set is pending       4
+c_request_at_tick       Mode request accepted in the cycle of a tick 25
+c_sample_first_cycle    Sample in the first cycle after a hard reset 1
+c_mode_idle             Tick in IDLE                                 567
+c_mode_open             Tick in OPEN                                 809
+c_mode_scan             Tick in SCAN                                 10428
+c_mode_track            Tick in TRACK                                5134
+c_mode_hold             Tick in HOLD                                 631
+c_track_load            TRACK entry load                             69
+c_acquired              Entry to TRACK                               90
+c_acquired_from_hold    Entry to TRACK from HOLD                     6
+c_loss                  Loss of signal                               42
+c_hold_by_loss          Cycle in a HOLD entered by loss of signal    74364
+c_scan_fail             End of the spiral                            38
+c_hold_to_scan          HOLD to SCAN                                 3
+c_hold_to_idle          HOLD to IDLE                                 17
+c_over_hi_x             Target above HI on X                         587
+c_under_lo_x            Target below LO on X                         220
+c_over_hi_y             Target above HI on Y                         362
+c_under_lo_y            Target below LO on Y                         435
+c_limit_open            Limit hit in OPEN                            237
+c_limit_scan            Limit hit in SCAN                            260
+c_limit_hold            Limit hit in HOLD                            35
+c_limit_idle            Limit hit in IDLE                            177
+c_tlm_drop              Telemetry record dropped                     10032
+c_tlm_stall             Cycle with a beat stalled                    1296842
+c_tlm_stall_last        Cycle with a second beat stalled             1694
+c_irq                   Rise of o_irq                                9
+c_srst_busy             Soft reset cycle with the engine busy        303
+c_srst_half_record      Soft reset cycle with a second beat stalled  30
+c_reset_busy            Hard reset with the engine busy              32
+c_reset_half_record     Hard reset with a second beat presented      29
+======================= ============================================ =======
 
 6 Targets
 ---------
@@ -296,9 +305,9 @@ c_reset_half_record      Hard reset with a second beat stalled
 Each target has a make target, which runs its cases (each compared with the
 model as a test is) and then checks the result lines they wrote. A result
 line gives the figure, the limit and pass or FAIL, and the make target fails
-when a line says FAIL or no line was written. The reference controller of
-the reference file is used throughout. The figures measured are given in the
-following table.
+when a line says FAIL or no line was written. The closed-loop targets use
+the reference controller of the reference file. The figures measured are
+given in the following table.
 
 ================ =========================================== ============================ =================
 Target           Figure                                      Measured                     Make target
@@ -316,8 +325,8 @@ No limit cycle,  Drive constant from 500 updates after a     1 LSB peak to peak 
 deadband         setpoint change                             4 segments (missed)
 No limit cycle,  Drive within 1 LSB peak to peak             1 LSB                        fpc-limit-cycle
 no deadband
-Anti-windup      Error within 1% of the QD range within 200  391 updates, opposite limit  fpc-antiwindup
-                 updates, opposite limit not reached         reached after 94 (missed)
+Anti-windup      Error within 1% of the QD range within 200  392 updates, opposite limit  fpc-antiwindup
+                 updates, opposite limit not reached         reached after 95 (missed)
 Acquisition      TRACK at the nearest spiral point plus      11 to 12 ticks after         fpc-acquisition
                  ACQ_N updates, error settled within 200     arrival, settled after 97
                                                              to 98 updates
@@ -345,8 +354,7 @@ The figures are measured as follows.
   INT_DB_HALF_LSB). The first segment has a zero setpoint.
 - Anti-windup: limits of ±200 on X and a disturbance step of 2 sigma held
   for 10,100 updates. The error is the average of e_x over 16 updates, and
-  1% of the QD range is taken as 327 LSB (1% of 32,768). Taken as 655 LSB
-  (1% of the full span) the return takes 387 updates.
+  1% of the QD range is taken as 327 LSB (1% of 32,768).
 - Acquisition: the spot is placed by a constant disturbance at (-3.0, 1.6),
   (4.4, 4.5), (1.5, -1.4) and (-1.4, -3.1) sigma, with SCAN_DWELL of 130,
   130, 40 and 300, a detector window of 1.2 sigma and SLEW of 32. The
@@ -359,14 +367,19 @@ The figures are measured as follows.
 7 Results
 ---------
 
-All 58 tests pass, each with no mismatch against the model. The test set
-takes about 3 minutes of CPU time on one core, of which telemetry-hold takes
-40 seconds. The targets fpc-limit-cycle (deadband case) and fpc-antiwindup
-miss their figures, with the RTL bit-exact against the model in both runs.
-Both are listed as known failures. In the anti-windup run the integrator
-section stops at the limit as specified, but the PI section of the reference
-controller (a pole at 0.9976, not marked as an integrator) winds up over
-the 10,000 held updates.
+All 57 tests pass, each with no mismatch against the model. They take
+about 190 seconds of CPU time on one core, of which telemetry-hold takes 36
+seconds. The targets fpc-rate, fpc-latency, fpc-ratio, fpc-rejection,
+fpc-limit-cycle and fpc-antiwindup run in make test too and add about 130
+seconds. fpc-acquisition takes about 55 seconds and runs only on its own.
+
+The targets fpc-limit-cycle (deadband case) and fpc-antiwindup miss their
+figures, with the RTL bit-exact against the model in both runs, and both are
+listed as known failures. The likely cause of the anti-windup miss is the
+PI section of the reference controller, whose pole lies at 0.9976. It is not
+marked as an integrator, so the anti-windup rule does not hold it, and it
+can wind up over the 10,000 held updates. The cause was not analyzed
+further.
 
 The following were not run:
 
@@ -375,7 +388,6 @@ The following were not run:
 - Random cases beyond the three seeds of make test, except the twenty seeds
   4 to 23 of make fpc-random, which were run once and passed.
 - Line and branch coverage of the controller's units, and a check of these
-  cover points as a make target. The counts were read by hand from one
-  test run, and c_reset_half_record was hit only once the half-sent record
-  was added to reset-half-record.
+  cover points as a make target. The counts above were read with
+  verilator_coverage from the coverage data of one run of the 57 tests.
 - The netlist test and the reset X check.

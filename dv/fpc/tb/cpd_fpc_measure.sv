@@ -5,16 +5,16 @@
 module cpd_fpc_measure
   import cpd_fpc_pkg::*;
 (
-    input logic                  i_clk,
-    input logic                  i_rst_n,
-    input longint                i_cycle,
-    input logic                  i_fsm_valid,
-    input logic [   DRIVE_W-1:0] i_fsm_x,
-    input logic [   DRIVE_W-1:0] i_fsm_y,
-    input logic                  i_tlm_tvalid,
-    input logic                  i_tlm_tready,
-    input logic [TLM_DATA_W-1:0] i_tlm_tdata,
-    input logic                  i_tlm_tlast
+    input logic                    i_clk,
+    input logic                    i_rst_n,
+    input longint                  i_cycle,
+    input logic                    i_fsm_valid,
+    input logic   [   DRIVE_W-1:0] i_fsm_x,
+    input logic   [   DRIVE_W-1:0] i_fsm_y,
+    input logic                    i_tlm_tvalid,
+    input logic                    i_tlm_tready,
+    input logic   [TLM_DATA_W-1:0] i_tlm_tdata,
+    input logic                    i_tlm_tlast
 );
 
   // ---------------------------------------------------------------------------
@@ -42,15 +42,15 @@ module cpd_fpc_measure
     int     tick;
   } record_t;
 
-  word_t             words   [$];
-  record_t           records [$];
-  logic [TLM_DATA_W-1:0] first_beat;
-  bit                have_first;
-  bit                dac_offset;
-  int                errors;
-  int                result_fd;
-  longint            last_fsm_cycle;
-  longint            reset_end;
+  word_t                    words          [$];
+  record_t                  records        [$];
+  logic    [TLM_DATA_W-1:0] first_beat;
+  bit                       have_first;
+  bit                       dac_offset;
+  int                       errors;
+  int                       result_fd;
+  longint                   last_fsm_cycle;
+  longint                   reset_end;
 
   initial begin
     have_first     = 1'b0;
@@ -136,11 +136,10 @@ module cpd_fpc_measure
   // would skip ticks.
   function automatic bit records_whole(input int first, input int last);
     for (int i = first + 1; i <= last; i++)
-      if (records[i].tick != ((records[i-1].tick + 1) & 24'hFF_FFFF)) begin
-        fail($sformatf("telemetry skips from tick %0d to %0d", records[i-1].tick,
-                       records[i].tick));
-        return 1'b0;
-      end
+    if (records[i].tick != ((records[i-1].tick + 1) & 24'hFF_FFFF)) begin
+      fail($sformatf("telemetry skips from tick %0d to %0d", records[i-1].tick, records[i].tick));
+      return 1'b0;
+    end
     return 1'b1;
   endfunction
 
@@ -152,7 +151,7 @@ module cpd_fpc_measure
     int spaced;
     spaced = 0;
     for (int i = 1; i < words.size(); i++)
-      if (words[i].cycle - words[i-1].cycle == interval) spaced++;
+    if (words[i].cycle - words[i-1].cycle == interval) spaced++;
     result("fpc-rate", "drive_words_at_interval", $sformatf("%0d/%0d", spaced + 1, updates),
            $sformatf("%0d", updates),
            words.size() == updates && spaced == updates - 1 && overruns == 0 &&
@@ -206,14 +205,14 @@ module cpd_fpc_measure
     longint  sigma;
     longint  x;
     longint  y;
-    longint  sent    [$][4];
-    record_t received[$];
+    longint  sent     [$]   [4];
+    record_t received [$];
     int      positions[int];
     int      checked;
     worst   = 0.0;
     checked = 0;
-    foreach (sums[i]) if (sums[i][0] + sums[i][1] + sums[i][2] + sums[i][3] != 0)
-      sent.push_back(sums[i]);
+    foreach (sums[i])
+    if (sums[i][0] + sums[i][1] + sums[i][2] + sums[i][3] != 0) sent.push_back(sums[i]);
     foreach (records[i]) if (records[i].sigma != 0) received.push_back(records[i]);
     if (sent.size() != received.size())
       fail($sformatf("%0d updates against %0d records", sent.size(), received.size()));
@@ -222,8 +221,7 @@ module cpd_fpc_measure
       x     = (sent[i][0] + sent[i][3]) - (sent[i][1] + sent[i][2]);
       y     = (sent[i][0] + sent[i][1]) - (sent[i][2] + sent[i][3]);
       if (received[i].sigma != sigma) begin
-        fail($sformatf("tick %0d sigma %0d, sent %0d", received[i].tick, received[i].sigma,
-                       sigma));
+        fail($sformatf("tick %0d sigma %0d, sent %0d", received[i].tick, received[i].sigma, sigma));
         continue;
       end
       if (sigma < sig_min) continue;
@@ -231,19 +229,34 @@ module cpd_fpc_measure
       error = (error < 0.0) ? -error : error;
       if (error > worst) worst = error;
       if (error > limit)
-        $display("MEASURE ratio tick %0d sigma %0d X %0d e_x %0d exact %.3f", received[i].tick,
-                 sigma, x, received[i].ex, exact_ratio(x, sigma));
+        $display(
+            "MEASURE ratio tick %0d sigma %0d X %0d e_x %0d exact %.3f",
+            received[i].tick,
+            sigma,
+            x,
+            received[i].ex,
+            exact_ratio(
+                x, sigma
+            )
+        );
       error = exact_ratio(y, sigma) - real'(received[i].ey);
       error = (error < 0.0) ? -error : error;
       if (error > worst) worst = error;
       if (error > limit)
-        $display("MEASURE ratio tick %0d sigma %0d Y %0d e_y %0d exact %.3f", received[i].tick,
-                 sigma, y, received[i].ey, exact_ratio(y, sigma));
-      positions[$clog2(sigma + 1)-1] = 1;
+        $display(
+            "MEASURE ratio tick %0d sigma %0d Y %0d e_y %0d exact %.3f",
+            received[i].tick,
+            sigma,
+            y,
+            received[i].ey,
+            exact_ratio(
+                y, sigma
+            )
+        );
+      positions[$clog2(sigma+1)-1] = 1;
       checked++;
     end
-    $display("MEASURE ratio %0d updates over %0d leading-one positions", checked,
-             positions.num());
+    $display("MEASURE ratio %0d updates over %0d leading-one positions", checked, positions.num());
     result("fpc-ratio", "max_error_lsb", $sformatf("%.3f", worst), $sformatf("%.1f", limit),
            checked > 0 && worst <= limit && sent.size() == received.size());
   endfunction
@@ -254,8 +267,7 @@ module cpd_fpc_measure
   // Every tick gives one drive word pair FPC_LATENCY cycles later, so the
   // n-th word since the hard reset belongs to tick n.
   function automatic int tick_of_cycle(input longint cycle);
-    for (int i = 0; i < words.size(); i++)
-      if (words[i].cycle - FPC_LATENCY == cycle) return i;
+    for (int i = 0; i < words.size(); i++) if (words[i].cycle - FPC_LATENCY == cycle) return i;
     return -1;
   endfunction
 
@@ -314,7 +326,8 @@ module cpd_fpc_measure
         low_y  = records[start+settle].y;
         high_y = low_y;
         for (int i = start + settle; i < stop; i++) begin
-          if (records[i].mode != MODE_TRACK) fail($sformatf("tick %0d left TRACK", records[i].tick));
+          if (records[i].mode != MODE_TRACK)
+            fail($sformatf("tick %0d left TRACK", records[i].tick));
           low_x  = (records[i].x < low_x) ? records[i].x : low_x;
           high_x = (records[i].x > high_x) ? records[i].x : high_x;
           low_y  = (records[i].y < low_y) ? records[i].y : low_y;
@@ -329,8 +342,8 @@ module cpd_fpc_measure
       end
       start = stop;
     end
-    result(target, "drive_span_lsb_after_settle", $sformatf("%0d over %0d segments", worst,
-           segments), $sformatf("%0d", max_span), pass && segments > 0 && worst <= max_span);
+    result(target, "drive_span_lsb_after_settle", $sformatf("%0d over %0d segments", worst, segments
+           ), $sformatf("%0d", max_span), pass && segments > 0 && worst <= max_span);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -342,12 +355,13 @@ module cpd_fpc_measure
   function automatic void check_antiwindup(input longint removal_cycle, input int low,
                                            input int high, input int hold_min,
                                            input int recover_max, input int error_max);
-    int  tick;
-    int  first;
-    int  held;
-    int  recovered;
-    bit  at_low;
-    bit  crossed;
+    int tick;
+    int first;
+    int held;
+    int recovered;
+    bit at_low;
+    bit crossed;
+    int crossing;
     tick  = tick_of_cycle(removal_cycle);
     first = record_of_tick(tick);
     if (tick < 0 || first < 1) begin
@@ -364,15 +378,20 @@ module cpd_fpc_measure
     end
     recovered = -1;
     crossed   = 1'b0;
+    crossing  = -1;
     for (int i = first; i < records.size() && !records[i].timeout; i++) begin
-      if (records[i].x == (at_low ? high : low)) crossed = 1'b1;
+      if (records[i].x == (at_low ? high : low) && !crossed) begin
+        crossed  = 1'b1;
+        crossing = i - first;
+      end
       if (!settled_at(i, first, error_max) || records[i].dark) recovered = -1;
       else if (recovered < 0) recovered = i - first;
     end
-    $display("MEASURE antiwindup held %0d ticks at %0d, recovered after %0d, opposite limit %0b",
-             held, at_low ? low : high, recovered, crossed);
-    result("fpc-antiwindup", "updates_to_return", $sformatf("%0d", recovered),
-           $sformatf("%0d", recover_max),
+    $display("MEASURE antiwindup held %0d ticks at %0d, recovered after %0d, opposite limit %s",
+             held, at_low ? low : high, recovered, crossed ? $sformatf
+             ("reached after %0d", crossing) : "not reached");
+    result("fpc-antiwindup", "updates_to_return", $sformatf("%0d", recovered), $sformatf(
+           "%0d", recover_max),
            held >= hold_min && recovered >= 0 && recovered <= recover_max && !crossed);
   endfunction
 
@@ -410,19 +429,18 @@ module cpd_fpc_measure
   // The scan starts at the first SCAN record. The spot sits at mirror
   // (spot_x, spot_y) in drive LSB, so the nearest point is the rounded
   // offset from the scan center.
-  function automatic void check_acquisition(input string label, input int center_x,
-                                            input int center_y, input int step, input int dwell,
-                                            input int acq_n, input int spot_x, input int spot_y,
-                                            input int settle, input int error_max,
-                                            input int settle_max, input int tolerance);
-    int  scan;
-    int  track;
-    int  px, py;
-    int  arrival;
-    int  delay;
-    int  settled;
-    int  last_x, last_y;
-    bit  pass;
+  function automatic void check_acquisition(
+      input string label, input int center_x, input int center_y, input int step, input int dwell,
+      input int acq_n, input int spot_x, input int spot_y, input int settle, input int error_max,
+      input int settle_max, input int tolerance);
+    int scan;
+    int track;
+    int px, py;
+    int arrival;
+    int delay;
+    int settled;
+    int last_x, last_y;
+    bit pass;
     scan  = -1;
     track = -1;
     for (int i = 0; i < records.size(); i++) begin
@@ -457,10 +475,10 @@ module cpd_fpc_measure
            (last_y - (center_y + py * step)) * 2 <= step * (2 * tolerance + 1) &&
            (center_y + py * step - last_y) * 2 <= step * (2 * tolerance + 1);
     $display("MEASURE acquisition %s point (%0d,%0d) index %0d, TRACK %0d ticks after arrival, \
-last scan drive %0d %0d, settled after %0d", label, px, py, spiral_index(px, py), delay, last_x,
-             last_y, settled);
-    result("fpc-acquisition", label, $sformatf("track_after_arrival %0d settled %0d", delay,
-           settled), $sformatf("%0d..%0d, %0d", acq_n - 1, acq_n + settle, settle_max), pass);
+last scan drive %0d %0d, settled after %0d",
+             label, px, py, spiral_index(px, py), delay, last_x, last_y, settled);
+    result("fpc-acquisition", label, $sformatf("track_after_arrival %0d settled %0d", delay, settled
+           ), $sformatf("%0d..%0d, %0d", acq_n - 1, acq_n + settle, settle_max), pass);
   endfunction
 
 endmodule

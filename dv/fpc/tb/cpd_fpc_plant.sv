@@ -5,11 +5,11 @@
 module cpd_fpc_plant
   import cpd_fpc_pkg::*;
 (
-    input logic               i_clk,
-    input logic               i_fsm_valid,
-    input logic [DRIVE_W-1:0] i_fsm_x,
-    input logic [DRIVE_W-1:0] i_fsm_y,
-    output int                o_errors
+    input  logic               i_clk,
+    input  logic               i_fsm_valid,
+    input  logic [DRIVE_W-1:0] i_fsm_x,
+    input  logic [DRIVE_W-1:0] i_fsm_y,
+    output int                 o_errors
 );
 
   localparam int MAX_ORDER = 8;
@@ -18,41 +18,41 @@ module cpd_fpc_plant
   // ---------------------------------------------------------------------------
   // Configuration
   // ---------------------------------------------------------------------------
-  int  order;
-  real ad          [MAX_ORDER][MAX_ORDER];
-  real bd          [MAX_ORDER];
-  real c_row       [MAX_ORDER];
-  real signal;
-  real background;
-  real electronic;
-  bit  shot;
-  real window;
-  bit  dac_offset;
-  int  noise_fd;
-  int  dist_fd;
-  int  log_fd;
+  int     order;
+  real    ad         [MAX_ORDER] [MAX_ORDER];
+  real    bd         [MAX_ORDER];
+  real    c_row      [MAX_ORDER];
+  real    signal;
+  real    background;
+  real    electronic;
+  bit     shot;
+  real    window;
+  bit     dac_offset;
+  int     noise_fd;
+  int     dist_fd;
+  int     log_fd;
 
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  real state_x     [MAX_ORDER];
-  real state_y     [MAX_ORDER];
-  real mirror_x;
-  real mirror_y;
-  real dist_x;
-  real dist_y;
-  real spot_x;
-  real spot_y;
-  int  drive_x;
-  int  drive_y;
+  real    state_x    [MAX_ORDER];
+  real    state_y    [MAX_ORDER];
+  real    mirror_x;
+  real    mirror_y;
+  real    dist_x;
+  real    dist_y;
+  real    spot_x;
+  real    spot_y;
+  int     drive_x;
+  int     drive_y;
   longint updates;
   longint samples;
 
   // Per update record of the spot, kept for the target measurements
-  real spot_log_x  [$];
-  real spot_log_y  [$];
-  real dist_log_x  [$];
-  real dist_log_y  [$];
+  real    spot_log_x [        $];
+  real    spot_log_y [        $];
+  real    dist_log_x [        $];
+  real    dist_log_y [        $];
 
   initial begin
     order      = 0;
@@ -99,14 +99,14 @@ module cpd_fpc_plant
         den = den * ax + 637.333633378831;
         den = den * ax + 793.826512519948;
         den = den * ax + 440.413735824752;
-        p = e * num / den;
+        p   = e * num / den;
       end else begin
         den = ax + 0.65;
         den = ax + 4.0 / den;
         den = ax + 3.0 / den;
         den = ax + 2.0 / den;
         den = ax + 1.0 / den;
-        p = e / den / 2.506628274631;
+        p   = e / den / 2.506628274631;
       end
     end
     return (x > 0.0) ? 1.0 - p : p;
@@ -114,7 +114,7 @@ module cpd_fpc_plant
 
   // Values from -12 to +12 sigma for the check against SciPy
   function automatic void dump_phi(input string path);
-    int fd;
+    int  fd;
     real x;
     fd = $fopen(path, "w");
     if (fd == 0) begin
@@ -131,8 +131,7 @@ module cpd_fpc_plant
   // Share of the spot on the positive and negative half of one axis. With a
   // window the detector ends at +-window sigma, so a spot far off the center
   // gives little light.
-  function automatic void halves(input real position, output real positive,
-                                 output real negative);
+  function automatic void halves(input real position, output real positive, output real negative);
     if (window <= 0.0) begin
       positive = phi(position);
       negative = 1.0 - positive;
@@ -151,8 +150,8 @@ module cpd_fpc_plant
   endfunction
 
   function automatic void load_matrices(input string path);
-    int  fd;
-    int  fields;
+    int fd;
+    int fields;
     string key;
     real value;
     fd = $fopen(path, "r");
@@ -161,7 +160,9 @@ module cpd_fpc_plant
       return;
     end
     order = 0;
-    while ($fscanf(fd, "%s", key) == 1) begin
+    while ($fscanf(
+        fd, "%s", key
+    ) == 1) begin
       if (key == "order") begin
         fields = $fscanf(fd, "%d", order);
         if (order < 1 || order > MAX_ORDER) begin
@@ -176,7 +177,7 @@ module cpd_fpc_plant
         end
       end else if (key == "bd") begin
         for (int row = 0; row < order; row++) begin
-          fields = $fscanf(fd, "%f", value);
+          fields  = $fscanf(fd, "%f", value);
           bd[row] = value;
         end
       end else if (key == "c") begin
@@ -287,8 +288,17 @@ module cpd_fpc_plant
     dist_log_x.push_back(dist_x);
     dist_log_y.push_back(dist_y);
     if (log_fd != 0)
-      $fdisplay(log_fd, "%0d %0d %0d %.6f %.6f %.6f %.6f", updates, drive_x, drive_y, mirror_x,
-                mirror_y, spot_x, spot_y);
+      $fdisplay(
+          log_fd,
+          "%0d %0d %0d %.6f %.6f %.6f %.6f",
+          updates,
+          drive_x,
+          drive_y,
+          mirror_x,
+          mirror_y,
+          spot_x,
+          spot_y
+      );
     updates++;
   endfunction
 
@@ -306,14 +316,14 @@ module cpd_fpc_plant
     return SAMPLE_W'(longint'(value));
   endfunction
 
-  function automatic void sample(input bit first, output logic [SAMPLE_W-1:0] a,
-                                 output logic [SAMPLE_W-1:0] b, output logic [SAMPLE_W-1:0] c,
-                                 output logic [SAMPLE_W-1:0] d);
+  function automatic void sample (input bit first, output logic [SAMPLE_W-1:0] a,
+                                  output logic [SAMPLE_W-1:0] b, output logic [SAMPLE_W-1:0] c,
+                                  output logic [SAMPLE_W-1:0] d);
     real right;
     real left;
     real up;
     real down;
-    real normal[4];
+    real normal [4];
     int  fields;
     if (order == 0) begin
       error("sample asked of a plant with no matrices");

@@ -5,16 +5,16 @@
 module cpd_fpc_qd_driver
   import cpd_fpc_pkg::*;
 (
-    input  logic                i_clk,
-    input  longint              i_cycle,
-    input  logic                i_fsm_valid,
-    input  logic [ DRIVE_W-1:0] i_fsm_x,
-    input  logic [ DRIVE_W-1:0] i_fsm_y,
-    output logic                o_qd_valid,
-    output logic [SAMPLE_W-1:0] o_qd_a,
-    output logic [SAMPLE_W-1:0] o_qd_b,
-    output logic [SAMPLE_W-1:0] o_qd_c,
-    output logic [SAMPLE_W-1:0] o_qd_d
+    input  logic                  i_clk,
+    input  longint                i_cycle,
+    input  logic                  i_fsm_valid,
+    input  logic   [ DRIVE_W-1:0] i_fsm_x,
+    input  logic   [ DRIVE_W-1:0] i_fsm_y,
+    output logic                  o_qd_valid,
+    output logic   [SAMPLE_W-1:0] o_qd_a,
+    output logic   [SAMPLE_W-1:0] o_qd_b,
+    output logic   [SAMPLE_W-1:0] o_qd_c,
+    output logic   [SAMPLE_W-1:0] o_qd_d
 );
 
   // ---------------------------------------------------------------------------
@@ -29,8 +29,8 @@ module cpd_fpc_qd_driver
   } segment_kind_e;
 
   typedef struct {
-    segment_kind_e kind;
-    longint        count;
+    segment_kind_e       kind;
+    longint              count;
     logic [SAMPLE_W-1:0] value[4];
   } segment_t;
 
@@ -40,13 +40,13 @@ module cpd_fpc_qd_driver
     longint sums[4];
   } update_t;
 
-  segment_t segments[$];
-  update_t  updates [$];
+  segment_t segments     [$];
+  update_t  updates      [$];
   longint   interval;
   longint   next_cycle;
   int       spu;
   int       in_update;
-  longint   sums    [4];
+  longint   sums         [4];
   longint   samples_sent;
   bit       keep_updates;
   int       errors;
@@ -80,8 +80,7 @@ module cpd_fpc_qd_driver
   // Commands
   // ---------------------------------------------------------------------------
   function automatic void push(input segment_kind_e kind, input longint count,
-                               input logic [SAMPLE_W-1:0] a = '0,
-                               input logic [SAMPLE_W-1:0] b = '0,
+                               input logic [SAMPLE_W-1:0] a = '0, input logic [SAMPLE_W-1:0] b = '0,
                                input logic [SAMPLE_W-1:0] c = '0,
                                input logic [SAMPLE_W-1:0] d = '0);
     segment_t segment;
@@ -102,14 +101,16 @@ module cpd_fpc_qd_driver
     int     fields;
     string  word;
     longint count;
-    int     value[4];
+    int     value  [4];
     fd = $fopen(path, "r");
     if (fd == 0) begin
       $display("QD ERROR: cannot open sample file %s", path);
       errors++;
       return;
     end
-    while ($fscanf(fd, "%s", word) == 1) begin
+    while ($fscanf(
+        fd, "%s", word
+    ) == 1) begin
       if (word == "gap") begin
         fields = $fscanf(fd, "%d", count);
         push(SEG_GAP, count);

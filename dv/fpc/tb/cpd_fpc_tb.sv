@@ -272,8 +272,8 @@ module cpd_fpc_tb
     logic [31:0] actual;
     u_axil.read(addr, actual, resp, at_once);
     if ((actual & mask) !== (expected & mask))
-      tb_error($sformatf("read %03h gave %08h, expected %08h under mask %08h", addr, actual,
-                         expected, mask));
+      tb_error($sformatf(
+               "read %03h gave %08h, expected %08h under mask %08h", addr, actual, expected, mask));
   endtask
 
   task automatic poll(input logic [FPC_ADDR_W-1:0] addr, input logic [31:0] mask,
@@ -399,8 +399,7 @@ module cpd_fpc_tb
     real residual;
     real attenuation;
     if (first + count > u_qd.u_plant.spot_log_x.size()) begin
-      tb_error($sformatf("rejection window ends past update %0d",
-                         u_qd.u_plant.spot_log_x.size()));
+      tb_error($sformatf("rejection window ends past update %0d", u_qd.u_plant.spot_log_x.size()));
       u_measure.result("fpc-rejection", label, "no data", "", 1'b0);
       return;
     end
@@ -409,37 +408,39 @@ module cpd_fpc_tb
     attenuation = 20.0 * $log10(tone / residual);
     $display("MEASURE rejection %s tone %.6f sigma residual %.6f sigma over updates %0d..%0d",
              label, tone, residual, first, first + count - 1);
-    u_measure.result("fpc-rejection", label, $sformatf("%.1f_dB", attenuation),
-                     $sformatf("%.1f_dB", min_db), attenuation >= min_db);
+    u_measure.result("fpc-rejection", label, $sformatf("%.1f_dB", attenuation), $sformatf(
+                     "%.1f_dB", min_db), attenuation >= min_db);
   endtask
 
   // ---------------------------------------------------------------------------
   // Command runner
   // ---------------------------------------------------------------------------
   task automatic run_commands(input string path);
-    int          fd;
-    int          fields;
-    string       op;
-    string       text;
-    string       name;
-    longint      value;
-    longint      limit;
-    longint      count;
-    logic [31:0] addr;
-    logic [31:0] data;
-    logic [31:0] mask;
-    int          resp;
-    int          strb;
-    int          args   [12];
-    real         reals  [4];
-    longint      last_cycles[$];
-    longint      sums       [$][4];
+    int            fd;
+    int            fields;
+    string         op;
+    string         text;
+    string         name;
+    longint        value;
+    longint        limit;
+    longint        count;
+    logic   [31:0] addr;
+    logic   [31:0] data;
+    logic   [31:0] mask;
+    int            resp;
+    int            strb;
+    int            args       [12];
+    real           reals      [ 4];
+    longint        last_cycles[ $];
+    longint        sums       [ $] [4];
     fd = $fopen(path, "r");
     if (fd == 0) begin
       tb_error($sformatf("cannot open command file %s", path));
       return;
     end
-    while ($fscanf(fd, "%s", op) == 1) begin
+    while ($fscanf(
+        fd, "%s", op
+    ) == 1) begin
       if (op == "#") begin
         void'($fgets(text, fd));
       end else if (op == "rst") begin
@@ -536,7 +537,7 @@ module cpd_fpc_tb
             u_qd.u_plant.dac_offset = reals[0] != 0.0;
             u_measure.dac_offset    = reals[0] != 0.0;
           end
-          default: tb_error($sformatf("unknown plant setting %s", name));
+          default:      tb_error($sformatf("unknown plant setting %s", name));
         endcase
       end else if (op == "half_record") begin
         fields = $fscanf(fd, "%d", limit);
@@ -573,13 +574,25 @@ module cpd_fpc_tb
         fields = $fscanf(fd, "%s %d %d", name, args[0], args[1]);
         u_measure.check_limit_cycle(name, args[0], args[1]);
       end else if (op == "check_antiwindup") begin
-        fields = $fscanf(fd, "%d %d %d %d %d %d", value, args[0], args[1], args[2], args[3],
-                         args[4]);
+        fields = $fscanf(fd, "%d %d %d %d %d %d", value, args[0], args[1], args[2], args[3], args[4]);
         u_measure.check_antiwindup(value, args[0], args[1], args[2], args[3], args[4]);
       end else if (op == "check_acquisition") begin
-        fields = $fscanf(fd, "%s %d %d %d %d %d %d %d %d %d %d %d", name, args[0], args[1],
-                         args[2], args[3], args[4], args[5], args[6], args[7], args[8], args[9],
-                         args[10]);
+        fields = $fscanf(
+            fd,
+            "%s %d %d %d %d %d %d %d %d %d %d %d",
+            name,
+            args[0],
+            args[1],
+            args[2],
+            args[3],
+            args[4],
+            args[5],
+            args[6],
+            args[7],
+            args[8],
+            args[9],
+            args[10]
+        );
         u_measure.check_acquisition(name, args[0], args[1], args[2], args[3], args[4], args[5],
                                     args[6], args[7], args[8], args[9], args[10]);
       end else if (op == "finish") begin
@@ -651,12 +664,16 @@ module cpd_fpc_tb
   assert property (@(posedge clk) disable iff (!rst_n) off_valid |-> $past(fsm_valid, 2))
   else $error("o_off_valid without o_fsm_valid two cycles before");
   a_fsm_words_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !fsm_valid && $past(rst_n) |-> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) !fsm_valid && $past(
+      rst_n
+  ) |-> $stable(
       {fsm_x, fsm_y}
   ))
   else $error("drive words changed between pulses");
   a_off_words_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !off_valid && $past(rst_n) |-> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) !off_valid && $past(
+      rst_n
+  ) |-> $stable(
       {off_x, off_y}
   ))
   else $error("offload words changed between pulses");

@@ -5,59 +5,59 @@
 module cpd_fpc_trace
   import cpd_fpc_pkg::*;
 (
-    input logic                    i_clk,
-    input logic                    i_rst_n,
-    input longint                  i_cycle,
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input longint                    i_cycle,
     // samples
-    input logic                    i_qd_valid,
-    input logic [    SAMPLE_W-1:0] i_qd_a,
-    input logic [    SAMPLE_W-1:0] i_qd_b,
-    input logic [    SAMPLE_W-1:0] i_qd_c,
-    input logic [    SAMPLE_W-1:0] i_qd_d,
+    input logic                      i_qd_valid,
+    input logic   [    SAMPLE_W-1:0] i_qd_a,
+    input logic   [    SAMPLE_W-1:0] i_qd_b,
+    input logic   [    SAMPLE_W-1:0] i_qd_c,
+    input logic   [    SAMPLE_W-1:0] i_qd_d,
     // host writes
-    input logic                    i_awvalid,
-    input logic                    i_awready,
-    input logic [  FPC_ADDR_W-1:0] i_awaddr,
-    input logic                    i_wvalid,
-    input logic                    i_wready,
-    input logic [  FPC_DATA_W-1:0] i_wdata,
-    input logic [FPC_DATA_W/8-1:0] i_wstrb,
+    input logic                      i_awvalid,
+    input logic                      i_awready,
+    input logic   [  FPC_ADDR_W-1:0] i_awaddr,
+    input logic                      i_wvalid,
+    input logic                      i_wready,
+    input logic   [  FPC_DATA_W-1:0] i_wdata,
+    input logic   [FPC_DATA_W/8-1:0] i_wstrb,
     // outputs
-    input logic                    i_fsm_valid,
-    input logic [     DRIVE_W-1:0] i_fsm_x,
-    input logic [     DRIVE_W-1:0] i_fsm_y,
-    input logic                    i_off_valid,
-    input logic [     DRIVE_W-1:0] i_off_x,
-    input logic [     DRIVE_W-1:0] i_off_y,
-    input logic                    i_tlm_tvalid,
-    input logic                    i_tlm_tready,
-    input logic [  TLM_DATA_W-1:0] i_tlm_tdata,
-    input logic                    i_tlm_tlast,
-    input logic                    i_irq
+    input logic                      i_fsm_valid,
+    input logic   [     DRIVE_W-1:0] i_fsm_x,
+    input logic   [     DRIVE_W-1:0] i_fsm_y,
+    input logic                      i_off_valid,
+    input logic   [     DRIVE_W-1:0] i_off_x,
+    input logic   [     DRIVE_W-1:0] i_off_y,
+    input logic                      i_tlm_tvalid,
+    input logic                      i_tlm_tready,
+    input logic   [  TLM_DATA_W-1:0] i_tlm_tdata,
+    input logic                      i_tlm_tlast,
+    input logic                      i_irq
 );
 
   // ---------------------------------------------------------------------------
   // Files
   // ---------------------------------------------------------------------------
-  int     trace_fd;
-  int     observed_fd;
-  string  held_lines   [$];
-  string  read_lines   [$];
-  bit     in_reset;
-  longint reset_start;
-  bit     ready_last;
-  bit     irq_last;
-  bit     closed;
+  int                        trace_fd;
+  int                        observed_fd;
+  string                     held_lines     [$];
+  string                     read_lines     [$];
+  bit                        in_reset;
+  longint                    reset_start;
+  bit                        ready_last;
+  bit                        irq_last;
+  bit                        closed;
 
-  bit     aw_taken;
-  bit     w_taken;
+  bit                        aw_taken;
+  bit                        w_taken;
   logic   [  FPC_ADDR_W-1:0] aw_addr;
   logic   [  FPC_DATA_W-1:0] w_data;
   logic   [FPC_DATA_W/8-1:0] w_strb;
 
-  longint writes_logged;
-  longint samples_logged;
-  longint beats_logged;
+  longint                    writes_logged;
+  longint                    samples_logged;
+  longint                    beats_logged;
 
   initial begin
     trace_fd       = 0;
