@@ -38,8 +38,9 @@ FPC_RESETS    := reset-alone reset-mid-traffic reset-first-cycle srst-alone srst
                  srst-first-cycle
 FPC_CLOSED    := closed-track closed-reference
 FPC_RANDOM    := 1 2 3
+FPC_ALIGNED   := 1 2
 FPC_SCENARIOS := $(FPC_REGS) $(FPC_OPEN) $(FPC_CORNERS) $(FPC_RESETS) $(FPC_CLOSED) \
-                 $(addprefix random-,$(FPC_RANDOM))
+                 $(addprefix random-,$(FPC_RANDOM)) $(addprefix aligned-,$(FPC_ALIGNED))
 
 TESTS += $(addprefix test-fpc-,$(FPC_SCENARIOS))
 
@@ -103,20 +104,23 @@ $(eval $(fpc_plant_phi))
 # -----------------------------------------------------------------------------
 # More random seeds
 # -----------------------------------------------------------------------------
-# Each seed runs the random case under another sequence name, outside make
-# test, for example make fpc-random FPC_RAND_SEEDS="24 25 26".
+# Each seed runs the random case, or the aligned one, under another sequence
+# name, outside make test, for example make fpc-random FPC_RAND_SEEDS="24 25".
 FPC_RAND_SEEDS ?= $(shell seq 4 23)
 
-.PHONY: fpc-random $(addprefix fpc-random-,$(FPC_RAND_SEEDS))
+.PHONY: fpc-random $(addprefix fpc-random-,$(FPC_RAND_SEEDS)) \
+        $(addprefix fpc-aligned-,$(FPC_RAND_SEEDS))
 
+# $(1) case, $(2) seed
 define fpc_random
-fpc-random-$(1): $(FPC_TB_SIM)
-$(call fpc_run,random-1,$(FPC_TB_BUILD)/random-seed-$(1),--seed random-$(1))
+fpc-$(1)-$(2): $(FPC_TB_SIM)
+$(call fpc_run,$(1)-1,$(FPC_TB_BUILD)/$(1)-seed-$(2),--seed $(1)-$(2))
 endef
 
-$(foreach seed,$(FPC_RAND_SEEDS),$(eval $(call fpc_random,$(seed))))
+$(foreach seed,$(FPC_RAND_SEEDS),$(eval $(call fpc_random,random,$(seed))))
+$(foreach seed,$(FPC_RAND_SEEDS),$(eval $(call fpc_random,aligned,$(seed))))
 
-fpc-random: $(addprefix fpc-random-,$(FPC_RAND_SEEDS))
+fpc-random: $(addprefix fpc-random-,$(FPC_RAND_SEEDS)) $(addprefix fpc-aligned-,$(FPC_RAND_SEEDS))
 
 # -----------------------------------------------------------------------------
 # Targets

@@ -575,6 +575,57 @@ def random_steps(case, scenario, rng):
     return lines
 
 
+def aligned_steps(case, scenario, rng):
+    """Random host actions placed on the cycles around updates, at D = 1."""
+    pick = lambda low, high: int(rng.integers(low, high + 1))
+    settings, _ = random_settings(rng, rng.random() < 0.5)
+    interval = int(rng.choice([100, 128, 129, 150, 200]))
+    settings = [item for item in settings if not item.startswith(("SPU=", "TICK_TO="))]
+    settings += ["SPU=0", f"TICK_TO={pick(128, 260)}"]
+    updates = case.get("updates", 300)
+    lines = ["loop ref " + " ".join(settings), "commit", f"interval {interval}", "start 2000"]
+    left = updates
+    while left > 0:
+        count = min(left, pick(3, 40))
+        if rng.random() < 0.7:
+            lines.append(f"spot {rng.uniform(-1.5, 1.5):.3f} {rng.uniform(-1.5, 1.5):.3f} {count} "
+                         f"{rng.uniform(5000, 120000):.0f}")
+        else:
+            lines.append(f"dark {count}")
+        left -= count
+    lines.append(f"ready {int(rng.choice([1000, 600, 200]))}")
+    update = 3
+    offsets = [-2, -1, 0, 1, 2, 3, 59, 60, 61, 62, 63, 64]
+    while True:
+        update += pick(2, 8)
+        if update >= updates - 5:
+            break
+        offset = int(rng.choice([o for o in offsets if o < interval - 4]))
+        kind = rng.random()
+        if kind < 0.3:
+            changed, _ = random_settings(rng, rng.random() < 0.2)
+            changed = [item for item in changed if rng.random() < 0.25 and
+                       not item.startswith(("SPU=", "TICK_TO="))]
+            lines += (["set " + " ".join(changed)] if changed else []) + \
+                     [f"@{update}{offset:+d} commit now"]
+        elif kind < 0.6:
+            lines.append(f"@{update}{offset:+d} mode {pick(0, 4)} now")
+        elif kind < 0.7:
+            lines.append(f"@{update}{offset:+d} open {pick(-40000, 40000)} {pick(-40000, 40000)}")
+        elif kind < 0.8:
+            lines.append(f"@{update}{offset:+d} wr1 008 00000002 0 f")
+        elif kind < 0.88:
+            lines.append(f"@{update}{offset:+d} clear")
+        elif kind < 0.94:
+            lines.append(f"@{update}{offset:+d} irq {pick(0, 255)}")
+        else:
+            lines += [f"@{update}{offset:+d} rst {pick(1, 3)}", "loop ref " + " ".join(settings),
+                      "commit"]
+            update += 3
+    lines += ["qd_wait 200000", "ready 1000"]
+    return lines
+
+
 # -----------------------------------------------------------------------------
 # Plant check
 # -----------------------------------------------------------------------------
@@ -667,6 +718,8 @@ def main():
         steps = regs_steps(case, scenario, rng) + steps
     elif generator == "random":
         steps = random_steps(case, scenario, rng) + steps
+    elif generator == "aligned":
+        steps = aligned_steps(case, scenario, rng) + steps
     elif generator:
         sys.exit(f"unknown generator {generator}")
     for text in steps:
