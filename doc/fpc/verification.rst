@@ -139,7 +139,9 @@ folder. A sequence that ends before the run fails the run.
 -------
 
 Every test is a make target test-fpc-<case> and is part of make test. The
-tests are listed in the following table with what each covers.
+tests are listed in the following table with what each covers. The random
+and aligned cases also run under other seeds outside make test, with make
+fpc-random (seeds 4 to 23 of each by default, FPC_RAND_SEEDS).
 
 ===================== =========================================================
 Case                  Covers
@@ -227,6 +229,11 @@ random-1 to random-3  Random loop sets (matrix, coefficients, shifts, flags,
                       limits with LO above HI, slew, scan, modes), samples,
                       gaps, overruns, host requests, commits, soft and hard
                       resets and backpressure
+aligned-1, aligned-2  Random commits, mode requests, OPEN writes, soft and
+                      hard resets and status clears placed from 2 cycles
+                      before to 64 cycles after the last cycle of an update,
+                      at D = 1, with timeouts between samples
+plant-phi             The plant's normal distribution function against SciPy
 ===================== =========================================================
 
 The rows F1 to F8 of the design review are covered as listed in the
@@ -367,8 +374,8 @@ The figures are measured as follows.
 7 Results
 ---------
 
-All 57 tests pass, each with no mismatch against the model. They take
-about 190 seconds of CPU time on one core, of which telemetry-hold takes 36
+All 59 tests pass, each with no mismatch against the model. They take
+about 200 seconds of CPU time on one core, of which telemetry-hold takes 36
 seconds. The targets fpc-rate, fpc-latency, fpc-ratio, fpc-rejection,
 fpc-limit-cycle and fpc-antiwindup run in make test too and add about 130
 seconds. fpc-acquisition takes about 55 seconds and runs only on its own.
@@ -385,9 +392,10 @@ The following were not run:
 
 - The tick timeout at its largest value (2^24 - 1 cycles), only at its
   floor.
-- Random cases beyond the three seeds of make test, except the twenty seeds
-  4 to 23 of make fpc-random, which were run once and passed.
+- Random cases beyond the seeds of make test, except the seeds 4 to 23 of
+  make fpc-random, which were run once for each case and passed.
 - Line and branch coverage of the controller's units, and a check of these
   cover points as a make target. The counts above were read with
-  verilator_coverage from the coverage data of one run of the 57 tests.
+  verilator_coverage from the coverage data of one run of the tests, before
+  the aligned cases were added.
 - The netlist test and the reset X check.
