@@ -667,11 +667,7 @@ def main():
     with open(args.case, encoding="utf-8") as handle:
         case = json.load(handle)
     os.makedirs(args.out, exist_ok=True)
-    reference = None
-    if os.path.exists(args.reference):
-        reference = load_reference(args.reference)
-    elif case.get("plant") or "ref" in json.dumps(case.get("steps", [])):
-        sys.exit(f"{args.reference} is missing")
+    reference = load_reference(args.reference) if os.path.exists(args.reference) else None
 
     scenario = Scenario(args.out, reference)
     name = case.get("name", os.path.splitext(os.path.basename(args.case))[0])
@@ -688,6 +684,8 @@ def main():
     # plant
     plant = case.get("plant")
     if plant is not None:
+        if reference is None:
+            sys.exit(f"{args.reference} is missing, and the plant needs its matrices")
         plant_path = os.path.join(args.out, "mirror.txt")
         write_plant(reference[1], plant_path)
         scenario.emit(f"plant_matrices {plant_path}")
@@ -711,17 +709,14 @@ def main():
         scenario.emit(f"plant_log {os.path.join(args.out, 'plant.log')}")
 
     steps = list(case.get("steps", []))
+    generators = {"ratio": ratio_steps, "regs-map": regs_steps, "regs-strobes": regs_steps,
+                  "regs-responses": regs_steps, "random": random_steps,
+                  "aligned": aligned_steps}
     generator = case.get("generator")
-    if generator == "ratio":
-        steps = ratio_steps(case, scenario, rng) + steps
-    elif generator.startswith("regs-") if generator else False:
-        steps = regs_steps(case, scenario, rng) + steps
-    elif generator == "random":
-        steps = random_steps(case, scenario, rng) + steps
-    elif generator == "aligned":
-        steps = aligned_steps(case, scenario, rng) + steps
-    elif generator:
-        sys.exit(f"unknown generator {generator}")
+    if generator:
+        if generator not in generators:
+            sys.exit(f"unknown generator {generator}")
+        steps = generators[generator](case, scenario, rng) + steps
     for text in steps:
         scenario.step(text.replace("{out}", args.out))
     if not any(line.startswith("finish") for line in scenario.lines):
