@@ -374,11 +374,12 @@ The figures are measured as follows.
 7 Results
 ---------
 
-All 59 tests pass, each with no mismatch against the model. They take
-about 200 seconds of CPU time on one core, of which telemetry-hold takes 36
-seconds. The targets fpc-rate, fpc-latency, fpc-ratio, fpc-rejection,
-fpc-limit-cycle and fpc-antiwindup run in make test too and add about 130
-seconds. fpc-acquisition takes about 55 seconds and runs only on its own.
+All 59 tests pass, each with no mismatch against the model. The test
+runner of make test measured 103 seconds of CPU time for them, of which
+telemetry-hold takes 26 seconds. The targets fpc-rate, fpc-latency,
+fpc-ratio, fpc-rejection, fpc-limit-cycle and fpc-antiwindup run in make
+test too and took 78 seconds more. fpc-acquisition takes about a minute and
+runs only on its own.
 
 The targets fpc-limit-cycle (deadband case) and fpc-antiwindup miss their
 figures, with the RTL bit-exact against the model in both runs, and both are
