@@ -40,9 +40,9 @@ dv/fpc/tb/gen_stimulus.py expands it into a command file for the testbench,
 sample files, and the noise and disturbance sequences of the plant. Its
 steps write whole loop sets (the reset set or the reference controller, with
 fields changed), commit, request modes, queue samples and place a command in
-a given cycle, for example the last cycle of a given update. Three cases are
-drawn by the script itself: the register map checks, the ratio sweep and the
-random cases.
+a given cycle, for example the last cycle of a given update. Some cases are
+drawn by the script itself: the register map checks, the ratio sweep, and
+the random and aligned cases.
 
 Each simulator is built with ``--x-assign unique``, ``--x-initial unique``,
 ``--assert`` and the coverage counters. Every run goes through
@@ -63,10 +63,10 @@ The lines are listed in the following table.
 Line   Fields                                Written
 ====== ===================================== ==================================
 R      cycle, length                         i_rst_n low for length cycles
-S      cycle, a, b, c, d                     i_qd_valid high, in reset too
-W      cycle, address, data, strobes         Write accepted (later handshake)
 T      cycle, level                          i_tlm_tready, at cycle 0 and at
                                              every change
+S      cycle, a, b, c, d                     i_qd_valid high, in reset too
+W      cycle, address, data, strobes         Write accepted (later handshake)
 E      cycle                                 Last simulated cycle
 F      cycle, x, y                           o_fsm_valid high
 O      cycle, x, y                           o_off_valid high
@@ -75,7 +75,7 @@ I      cycle, level                          o_irq at every change
 Q      address, data, response               Register read at the end
 ====== ===================================== ==================================
 
-The R, S, W, T and E lines form the run trace, and the others the observed
+The R, T, S, W and E lines form the run trace, and the others the observed
 file. Within one cycle the lines go out in the order of the table. The model
 (``python3 -m cpd_fpc_model.replay``) reads both files and fails on any
 mismatch or unparsed line.
@@ -119,10 +119,10 @@ Spot. The spot position is the deflection divided by 256 plus the
 disturbance, in units of the spot's rms radius sigma. The quadrant shares
 come from the normal distribution function, computed by Hart's rational
 approximation. Its largest error against SciPy from -12 to +12 sigma is
-2.2e-16, against a limit of 1e-7 (test-fpc-plant-phi). An optional detector window of
-half-width W sigma removes the light outside the detector, so that a spot
-far from the center gives little signal. It is used by the acquisition
-cases (W = 1.2) and is off elsewhere.
+2.2e-16, against a limit of 1e-7 (test-fpc-plant-phi). An optional detector
+window of half-width W sigma removes the light outside the detector, so that
+a spot far from the center gives little signal. It is used by the
+acquisition cases and closed-reference (W = 1.2) and is off elsewhere.
 
 Intensities. Each quadrant gets 100,000 counts times its share plus a
 background of 200, plus a normal deviate times the square root of the mean
