@@ -42,3 +42,14 @@ synth-fpc:
 
 pnr-fpc:
 	$(MAKE) --no-print-directory pnr LAYOUT=$(FPC_TOP)
+
+# -----------------------------------------------------------------------------
+# Netlist checks, outside CI
+# -----------------------------------------------------------------------------
+FPC_SYN_NET ?= $(SYN_BUILD)/$(FPC_TOP)/results/asap7/$(FPC_TOP)/base/1_2_yosys.v
+
+.PHONY: netlist-xcheck-fpc
+
+netlist-xcheck-fpc:
+	@test -f $(FPC_SYN_NET) || { echo "xcheck: no $(FPC_TOP) netlist at $(FPC_SYN_NET)"; exit 1; }
+	$(XCHECK) --netlist $(FPC_SYN_NET) --top $(FPC_TOP) --out $(NETLIST_BUILD)/xcheck_$(FPC_TOP)
