@@ -40,7 +40,8 @@ FPC_CLOSED    := closed-track closed-reference
 FPC_RANDOM    := 1 2 3
 FPC_ALIGNED   := 1 2
 FPC_SCENARIOS := $(FPC_REGS) $(FPC_OPEN) $(FPC_CORNERS) $(FPC_RESETS) $(FPC_CLOSED) \
-                 $(addprefix random-,$(FPC_RANDOM)) $(addprefix aligned-,$(FPC_ALIGNED))
+                 $(addprefix random-,$(FPC_RANDOM)) $(addprefix aligned-,$(FPC_ALIGNED)) \
+                 aligned-d
 
 TESTS += $(addprefix test-fpc-,$(FPC_SCENARIOS))
 
@@ -109,7 +110,7 @@ $(eval $(fpc_plant_phi))
 FPC_RAND_SEEDS ?= $(shell seq 4 23)
 
 .PHONY: fpc-random $(addprefix fpc-random-,$(FPC_RAND_SEEDS)) \
-        $(addprefix fpc-aligned-,$(FPC_RAND_SEEDS))
+        $(addprefix fpc-aligned-,$(FPC_RAND_SEEDS)) $(addprefix fpc-aligned-d-,$(FPC_RAND_SEEDS))
 
 # $(1) case, $(2) seed
 define fpc_random
@@ -120,7 +121,15 @@ endef
 $(foreach seed,$(FPC_RAND_SEEDS),$(eval $(call fpc_random,random,$(seed))))
 $(foreach seed,$(FPC_RAND_SEEDS),$(eval $(call fpc_random,aligned,$(seed))))
 
-fpc-random: $(addprefix fpc-random-,$(FPC_RAND_SEEDS)) $(addprefix fpc-aligned-,$(FPC_RAND_SEEDS))
+define fpc_random_d
+fpc-aligned-d-$(1): $(FPC_TB_SIM)
+$(call fpc_run,aligned-d,$(FPC_TB_BUILD)/aligned-d-seed-$(1),--seed aligned-d-$(1))
+endef
+
+$(foreach seed,$(FPC_RAND_SEEDS),$(eval $(call fpc_random_d,$(seed))))
+
+fpc-random: $(addprefix fpc-random-,$(FPC_RAND_SEEDS)) $(addprefix fpc-aligned-,$(FPC_RAND_SEEDS)) \
+            $(addprefix fpc-aligned-d-,$(FPC_RAND_SEEDS))
 
 # -----------------------------------------------------------------------------
 # Targets

@@ -278,6 +278,8 @@ class Scenario:
         elif op == "start":
             self.base = parse_int(words[1])
             self.emit(f"qd_at {self.base}")
+        elif op == "rebase":
+            self.base = parse_int(words[1])
         elif op == "interval":
             self.interval = parse_int(words[1])
             self.emit(f"qd_interval {self.interval}")
@@ -576,20 +578,29 @@ def random_steps(case, scenario, rng):
 
 
 def aligned_steps(case, scenario, rng):
-    """Random host actions placed on the cycles around updates, at D = 1."""
+    """Random host actions placed on the cycles around updates.
+
+    The cycles are those of the updates as first laid out. A soft reset or a
+    commit of another D moves the update boundaries, after which the actions
+    fall near them rather than on them.
+    """
     pick = lambda low, high: int(rng.integers(low, high + 1))
+    choices = case.get("spu_choices", [1])
+    spu = int(rng.choice(choices))
     settings, _ = random_settings(rng, rng.random() < 0.5)
-    interval = int(rng.choice([100, 128, 129, 150, 200]))
+    interval = int(rng.choice([100, 128, 129, 150, 200])) // spu
     settings = [item for item in settings if not item.startswith(("SPU=", "TICK_TO="))]
-    settings += ["SPU=0", f"TICK_TO={pick(128, 260)}"]
+    settings += [f"SPU={spu - 1}", f"TICK_TO={pick(128, 260) * spu}"]
     updates = case.get("updates", 300)
-    lines = ["loop ref " + " ".join(settings), "commit", f"interval {interval}", "start 2000"]
-    left = updates
+    # The first update is accumulated under the reset set, at D = 1
+    lines = ["loop ref " + " ".join(settings), "commit", f"interval {interval}", f"spu {spu}",
+             "start 2000", "spot 0 0 1", f"rebase {2000 + interval}"]
+    left = updates * spu
     while left > 0:
-        count = min(left, pick(3, 40))
+        count = min(left, pick(3, 40) * spu)
         if rng.random() < 0.7:
             lines.append(f"spot {rng.uniform(-1.5, 1.5):.3f} {rng.uniform(-1.5, 1.5):.3f} {count} "
-                         f"{rng.uniform(5000, 120000):.0f}")
+                         f"{rng.uniform(5000, 120000) / spu:.0f}")
         else:
             lines.append(f"dark {count}")
         left -= count
@@ -606,6 +617,8 @@ def aligned_steps(case, scenario, rng):
             changed, _ = random_settings(rng, rng.random() < 0.2)
             changed = [item for item in changed if rng.random() < 0.25 and
                        not item.startswith(("SPU=", "TICK_TO="))]
+            if len(choices) > 1 and rng.random() < 0.3:
+                changed.append(f"SPU={int(rng.choice(choices)) - 1}")
             lines += (["set " + " ".join(changed)] if changed else []) + \
                      [f"@{update}{offset:+d} commit now"]
         elif kind < 0.6:
