@@ -141,7 +141,8 @@ folder. A sequence that ends before the run fails the run.
 Every test is a make target test-fpc-<case> and is part of make test. The
 tests are listed in the following table with what each covers. The random
 and aligned cases also run under other seeds outside make test, with make
-fpc-random (seeds 4 to 23 of each by default, FPC_RAND_SEEDS).
+fpc-random (seeds 4 to 23 of random-1, aligned-1 and aligned-d by default,
+FPC_RAND_SEEDS).
 
 ===================== =========================================================
 Case                  Covers
@@ -233,6 +234,7 @@ aligned-1, aligned-2  Random commits, mode requests, OPEN writes, soft and
                       hard resets and status clears placed from 2 cycles
                       before to 64 cycles after the last cycle of an update,
                       at D = 1, with timeouts between samples
+aligned-d             The same at D of 2 or 4, with commits of another D
 plant-phi             The plant's normal distribution function against SciPy
 ===================== =========================================================
 
@@ -374,8 +376,9 @@ The figures are measured as follows.
 7 Results
 ---------
 
-All 59 tests pass, each with no mismatch against the model. The test
-runner of make test measured 103 seconds of CPU time for them, of which
+All 60 tests pass, each with no mismatch against the model. The test
+runner of make test measured 103 seconds of CPU time for 59 of them (before
+aligned-d, which takes about 4 seconds), of which
 telemetry-hold takes 26 seconds. The targets fpc-rate, fpc-latency,
 fpc-ratio, fpc-rejection, fpc-limit-cycle and fpc-antiwindup run in make
 test too and took 78 seconds more. fpc-acquisition takes about a minute and
