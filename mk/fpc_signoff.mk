@@ -53,3 +53,29 @@ FPC_SYN_NET ?= $(SYN_BUILD)/$(FPC_TOP)/results/asap7/$(FPC_TOP)/base/1_2_yosys.v
 netlist-xcheck-fpc:
 	@test -f $(FPC_SYN_NET) || { echo "xcheck: no $(FPC_TOP) netlist at $(FPC_SYN_NET)"; exit 1; }
 	$(XCHECK) --netlist $(FPC_SYN_NET) --top $(FPC_TOP) --out $(NETLIST_BUILD)/xcheck_$(FPC_TOP)
+
+# -----------------------------------------------------------------------------
+# Top-level test on the netlist, outside CI
+# -----------------------------------------------------------------------------
+# The controller's bench runs one closed-loop case on the synthesized netlist
+# from random initial state, and the model replays its trace as for the RTL.
+# The PDK's flops are replaced by the two-state models of dv/netlist, and the
+# cover module by an empty one.
+FPC_NETLIST_CASE  ?= closed-track
+FPC_NETLIST_BUILD := $(NETLIST_BUILD)/fpc
+FPC_NETLIST_SIM   := $(FPC_NETLIST_BUILD)/sim/cpd_fpc_tb
+FPC_NETLIST_TB    := rtl/pkg/cpd_pkg.sv rtl/fpc/cpd_fpc_pkg.sv \
+                     $(filter-out %/cpd_fpc_cover.sv,$(FPC_TB_FILES)) dv/netlist/cpd_fpc_cover_netlist.sv
+
+.PHONY: netlist-test-fpc
+
+netlist-test-fpc:
+	@test -f $(FPC_SYN_NET) || { echo "netlist test: no $(FPC_TOP) netlist at $(FPC_SYN_NET)"; exit 1; }
+	@mkdir -p $(FPC_NETLIST_BUILD)
+	/usr/bin/time -v -o $(FPC_NETLIST_BUILD)/build_time.txt $(VERILATOR) --binary --timing --assert \
+	  --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN --top-module cpd_fpc_tb \
+	  $(SIM_XFLAGS) -DSYNTHESIS $(NETLIST_COPT) -j $(SIM_JOBS) --Mdir $(FPC_NETLIST_BUILD)/sim \
+	  $(FPC_SYN_NET) $(NETLIST_VCELLS) $(FPC_NETLIST_TB) -o cpd_fpc_tb > $(FPC_NETLIST_BUILD)/build.log 2>&1 \
+	  || { tail -30 $(FPC_NETLIST_BUILD)/build.log; exit 1; }
+	$(MAKE) --no-print-directory FPC_TB_SIM=$(FPC_NETLIST_SIM) FPC_TB_BUILD=$(FPC_NETLIST_BUILD) \
+	  test-fpc-$(FPC_NETLIST_CASE) SIM_NAME=netlist-test-fpc
