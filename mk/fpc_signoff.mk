@@ -62,8 +62,8 @@ netlist-xcheck-fpc:
 # The PDK's flops are replaced by the two-state models of dv/netlist, and the
 # cover module by an empty one.
 FPC_NETLIST_CASE  ?= closed-track
-FPC_NETLIST_BUILD := $(NETLIST_BUILD)/fpc
-FPC_NETLIST_SIM   := $(FPC_NETLIST_BUILD)/sim/cpd_fpc_tb
+FPC_NETLIST_BUILD  = $(NETLIST_BUILD)/fpc
+FPC_NETLIST_SIM    = $(FPC_NETLIST_BUILD)/sim/cpd_fpc_tb
 FPC_NETLIST_TB    := rtl/pkg/cpd_pkg.sv rtl/fpc/cpd_fpc_pkg.sv \
                      $(filter-out %/cpd_fpc_cover.sv,$(FPC_TB_FILES)) dv/netlist/cpd_fpc_cover_netlist.sv
 
