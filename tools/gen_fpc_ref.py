@@ -30,6 +30,14 @@ file is JSON with these members:
 Both axes carry the same controller. The attenuation is |1 + L| at the
 frequency, L being the loop gain with the one-update delay, so it is the
 ratio of a disturbance tone to the residual spot position.
+
+The sections are, in order: a PI with its zero at 400 Hz and its pole at
+z = 1, an integrator, a lead centered at 1.2 kHz with a pole to zero ratio
+of 3, and a notch whose zeros cancel the mirror's resonance and whose
+poles lie at 4 kHz. The PI and the integrator are marked as integrators.
+With the quantized coefficients the loop crosses over at 800 Hz with a
+phase margin of 68.1 degrees and a gain margin of 9.1 dB, and attenuates
+by 66.0 dB at 10 Hz and 26.0 dB at 100 Hz.
 """
 
 import argparse
@@ -44,12 +52,12 @@ from scipy import signal
 # Design choices
 # -----------------------------------------------------------------------------
 CROSSOVER_HZ  = 800.0
-LAG_ZERO_HZ   = 400.0
-LAG_POLE_HZ   = 15.0
+PI_ZERO_HZ    = 400.0
 LEAD_CENTER   = 1.5
 LEAD_RATIO    = 3.0
 NOTCH_DEPTH   = 1.0
 NOTCH_DAMPING = 0.7
+NOTCH_POLE    = 2.0
 
 COEF_BITS   = 24
 SECT_BASE   = 15
@@ -139,15 +147,16 @@ def design_sections(rate):
     ts = 1.0 / rate
     sections = []
 
+    # PI, zero and a pole at z = 1. Both integrating sections are marked, and
+    # the PI comes first, so that with both held in the deadband or against
+    # a limit the integrator's output, and with it the drive, stays put.
+    zero = 2 * math.pi * PI_ZERO_HZ
+    num, den = bilinear([1.0, zero], [1.0, 0.0], rate, PI_ZERO_HZ)
+    sections.append(("pi", *pad(num, den), True))
+
     # integrator
     gain = 2 * math.pi * CROSSOVER_HZ * ts
-    sections.append(("integrator", [gain, 0.0, 0.0], [-1.0, 0.0]))
-
-    # PI zero with a leaky pole
-    zero = 2 * math.pi * LAG_ZERO_HZ
-    pole = 2 * math.pi * LAG_POLE_HZ
-    num, den = bilinear([1.0, zero], [1.0, pole], rate, LAG_ZERO_HZ)
-    sections.append(("pi", *pad(num, den)))
+    sections.append(("integrator", [gain, 0.0, 0.0], [-1.0, 0.0], True))
 
     # lead, unity gain at its center
     center = 2 * math.pi * CROSSOVER_HZ * LEAD_CENTER
@@ -156,7 +165,7 @@ def design_sections(rate):
     num, den = bilinear([1.0 / lead_zero, 1.0], [1.0 / lead_pole, 1.0], rate,
                         CROSSOVER_HZ * LEAD_CENTER)
     num = np.asarray(num) / math.sqrt(LEAD_RATIO)
-    sections.append(("lead", *pad(num, den)))
+    sections.append(("lead", *pad(num, den), False))
     return sections
 
 
@@ -165,13 +174,19 @@ def notch_section(plant, rate):
     omega = 2 * math.pi * mirror["resonance_hz"]
     zeta_zero = mirror["damping"] * NOTCH_DEPTH
     num = [1.0, 2 * zeta_zero * omega, omega ** 2]
-    den = [1.0, 2 * NOTCH_DAMPING * omega, omega ** 2]
+    # The zeros cancel the mirror's resonance and the poles sit an octave
+    # above it, with unity gain at DC, which keeps the phase crossover off
+    # the resonance. A drive step still rings the mirror, because cancelled
+    # poles are not damped.
+    pole = omega * NOTCH_POLE
+    num = np.asarray(num) * NOTCH_POLE ** 2
+    den = [1.0, 2 * NOTCH_DAMPING * pole, pole ** 2]
     num, den = bilinear(num, den, rate, mirror["resonance_hz"])
-    return ("notch", *pad(num, den))
+    return ("notch", *pad(num, den), False)
 
 
 def quantize(section):
-    role, num, den = section
+    role, num, den, integrator = section
     floats = list(num) + list(den)
     limit = 1 << (COEF_BITS - 1)
     for shift in range(7, -1, -1):
@@ -179,7 +194,7 @@ def quantize(section):
         coefs = [int(round(value * scale)) for value in floats]
         if all(-limit <= value < limit for value in coefs):
             return {"role": role, "shift": shift, "bypass": 0,
-                    "integrator": int(role == "integrator"),
+                    "integrator": int(integrator),
                     "coefficients": coefs, "designed": digits(floats)}
     sys.exit(f"gen_fpc_ref: section {role} does not fit {COEF_BITS} bits")
 
