@@ -409,3 +409,140 @@ initial state, the cover points and the acquisition watch set.
        The model applies the same rule. The RTL is unchanged.
      - test-top-lastbeat-m16-mid-forced, -m64-mid-forced, -m16-end-forced,
        -m64-end-forced, -m16-live-cut, -m16-live-kept
+
+Fine-pointing controller
+------------------------
+
+The controller's plan was reviewed once before its design, by working
+ordinary operation, limits, errors and mode changes through it and by
+recomputing its budgets. The cycle budget, the widths, the rejection
+targets and the simulation time were found sound. The faults in the
+following table were found and fixed in the plan before the RTL was
+written. The make targets named are those of the Fine-Pointing Controller
+Verification chapter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - The clamp sat before the slew bound and only in TRACK. With limits
+       of ±1000, a drive of 900 and a slew of 50, a commit that narrows the
+       limits to ±500 leaves the drive outside them for 8 ticks. OPEN at
+       +30,000 inside limits of ±20,000, a scan ring past a limit and a
+       frozen HOLD word after a narrowing also leave the limits.
+     - Serious
+     - One drive stage for every mode, slew first and clamp last, with the
+       last word issued as the slew reference. Every word is checked against
+       the limits of its own tick.
+     - Proofs fpc-drive-limits and fpc-drive-slew in make formal,
+       test-fpc-narrow-limits-idle, -open, -scan, -track and -hold,
+       test-fpc-open-beyond-limits, test-fpc-scan-beyond-limits
+   * - F2
+     - With no noise, one drive LSB moves the spot by several error LSBs, so
+       an integrating loop hunts between two drive words for good and
+       cannot settle to a constant.
+     - Serious
+     - A programmable integrator deadband in the loop set zeroes the input
+       of integrator sections while the corrected error lies within it.
+       The target holds with the deadband at half a drive LSB or more, and
+       with no deadband the drive stays within one LSB peak to peak.
+     - fpc-limit-cycle (both cases)
+   * - F3
+     - The host puts the loop in OPEN at +10,000 and requests HOLD. When the
+       spot arrives, HOLD goes to TRACK with the stale base of 0 and the
+       mirror slews 10,000 LSB off the spot.
+     - Moderate
+     - States and base are kept only for a hold entered by loss of signal
+       from TRACK. Any other way into TRACK does the entry load.
+     - test-fpc-hold-from-open, test-fpc-hold-from-scan
+   * - F4
+     - D goes from 64 to 128 with the dark offsets doubled. The commit lands
+       with 40 samples of the next update summed under D = 64, which is
+       then processed with the doubled offsets and turns dark. A D written
+       directly can run the sample count past D and overflow the sums.
+     - Moderate
+     - D and the tick timeout belong to the loop set. A commit copies the
+       shadow set to a pending set, the front takes the new D at its next
+       update boundary and the engine the new set with the first tick
+       accumulated under it. A second commit while one is pending is
+       refused and flagged.
+     - test-fpc-commit-mid-update, test-fpc-commit-at-update,
+       test-fpc-commit-while-pending
+   * - F5
+     - A 64-entry seed table with one Newton-Raphson step leaves up to
+       1.97 LSB before rounding. With all light in B and C the ratio is
+       0x8002 against 0x8000, and any rounding pushes it past 2 LSB.
+     - Moderate
+     - 128 seeds of 12 bits, a reciprocal of 20 fraction bits and a rounded
+       product, all fixed in the Centroid section.
+     - test-fpc-model (every mantissa), test-fpc-cent, fpc-ratio,
+       test-fpc-light-one-quadrant, test-fpc-light-two-quadrants
+   * - F6
+     - A dark tick was only the timeout tick, so a spot that drifts off
+       while the detector keeps sampling never causes loss of signal.
+     - Moderate
+     - A tick is dark when its update is dark or it is a timeout tick, and
+       loss of signal counts both.
+     - test-fpc-los-samples-arriving, test-fpc-los-samples-stopped
+   * - F7
+     - With SCAN_DWELL below ACQ_N, or a ringing mirror, the spiral leaves
+       the point nearest the spot before the acquisition count completes
+       and can end in SCAN_FAIL with the spot inside the scan area.
+     - Minor
+     - The dwell count pauses while the acquisition count is above zero,
+       and the Modes section relates SCAN_DWELL to the mirror's settling
+       time.
+     - fpc-acquisition (four spot positions and dwells),
+       test-fpc-scan-dwell-below-acq
+   * - F8
+     - The offload update rounded down, so with OFF_K = 8 and 4 fraction
+       bits a step from 0 to 100 stalled up to 15.9 LSB low.
+     - Minor
+     - The shifted difference is rounded and the state has 16 fraction
+       bits, more than the largest OFF_K of 15.
+     - test-fpc-model (steps up and down at every OFF_K),
+       test-fpc-open-offload
+
+The faults in the following table were found while the controller was
+designed and verified.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F9
+     - The Control Law section wrote the anti-windup flags only on law
+       updates, and the Drive Stage section took them from the last word
+       issued on any tick, so the model and the RTL could differ after a
+       dark or HOLD tick (seen in test-fpc-random-3).
+     - Moderate
+     - The flags are those of the last law update, and the TRACK entry
+       load and both resets clear them. RTL, model and chapter agree.
+     - test-fpc-random-3, test-fpc-law
+   * - F10
+     - With D = 1 taken at a timeout tick, a sample in the timeout cycle
+       would complete a second update in the cycle of the timeout tick.
+     - Minor
+     - That sample is discarded, as the Updates and Ticks section states.
+     - test-fpc-timeout-at-limit, test-fpc-model
+   * - F11
+     - The first reference controller moved its PI pole to 15 Hz and left
+       that section unmarked, so neither the deadband nor the anti-windup
+       rule held it. The loop hunted at half an LSB of deadband and needed
+       392 updates to recover from a held limit, reaching the opposite
+       limit.
+     - Moderate
+     - Two true integrators, both marked, a lead, and a notch whose zeros
+       cancel the 2 kHz resonance with its poles at 4 kHz.
+     - fpc-limit-cycle, fpc-antiwindup, fpc-rejection, test-fpc-ref
