@@ -1,0 +1,36 @@
+# =============================================================================
+# fpc_formal.mk : controller proofs in the formal table
+# =============================================================================
+
+# Each proof has a cover run of its own harness, which shows that the
+# environment's assumptions still let the checked cases happen.
+FPC_FORMAL := fpc-drive:dv/formal/cpd_fpc_drive.sby \
+              fpc-drive-cover:dv/formal/cpd_fpc_drive_cover.sby \
+              fpc-tlm:dv/formal/cpd_fpc_tlm.sby \
+              fpc-tlm-cover:dv/formal/cpd_fpc_tlm_cover.sby \
+              fpc-mode:dv/formal/cpd_fpc_mode.sby \
+              fpc-mode-cover:dv/formal/cpd_fpc_mode_cover.sby \
+              fpc-axil:dv/formal/cpd_fpc_axil.sby \
+              fpc-axil-cover:dv/formal/cpd_fpc_axil_cover.sby
+
+FORMAL_PROOFS += $(FPC_FORMAL)
+
+# -----------------------------------------------------------------------------
+# One controller proof of the table
+# -----------------------------------------------------------------------------
+# The rule of formal.mk names its targets when that file is read, before this
+# fragment adds to the table, so the controller's proofs get the same recipe
+# here.
+formal-run-fpc-%:
+	@script=$(call formal_script,fpc-$*); \
+	engine=$$(sed -n '/^\[engines\]/{n;p}' $$script); \
+	mode=$$(sed -n 's/^mode //p' $$script); depth=$$(sed -n 's/^depth //p' $$script); \
+	start=$$(date +%s); \
+	TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_BUILD)/fpc-$* $$script \
+	  > $(FORMAL_BUILD)/fpc-$*.log 2>&1; \
+	secs=$$(( $$(date +%s) - start )); \
+	result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(FORMAL_BUILD)/fpc-$*.log | tail -1); \
+	test -n "$$result" || result=TIMEOUT; \
+	printf "%-12s %-22s %-6s %-6s %-8s %4d s\n" fpc-$* "$$engine" "$$mode" "$${depth:--}" \
+	  $$result $$secs > $(FORMAL_BUILD)/fpc-$*.result; \
+	test "$$result" = PASS
