@@ -14,10 +14,14 @@ rtl/fpc/cpd_fpc_pkg.sv
 rtl/fpc/cpd_fpc_front.sv
 rtl/fpc/cpd_fpc_seed_pkg.sv
 rtl/fpc/cpd_fpc_cent.sv
+rtl/fpc/cpd_fpc_mac.sv
+rtl/fpc/cpd_fpc_drive.sv
 rtl/fpc/cpd_fpc_law.sv
 rtl/fpc/cpd_fpc_spiral.sv
 rtl/fpc/cpd_fpc_mode.sv
 rtl/fpc/cpd_fpc_tlm_fifo.sv
 rtl/fpc/cpd_fpc_out.sv
+rtl/fpc/cpd_fpc_counters.sv
+rtl/fpc/cpd_fpc_stats.sv
 rtl/fpc/cpd_fpc_regs.sv
 rtl/fpc/cpd_fpc_top.sv
