@@ -10,7 +10,7 @@ import re
 import subprocess
 import sys
 
-UNITS = ("ingest", "track", "chest", "cwbuf", "inner", "outer", "dec", "ctl", "top")
+UNITS = ("ingest", "track", "chest", "cwbuf", "inner", "outer", "dec", "ctl", "top", "fpc")
 COLUMNS = ("id", "unit", "file", "line", "old", "new", "test")
 HEADER = (
     "# Mutant table. Every row is a deliberate test bug: run.py applies it to a\n"
@@ -235,9 +235,37 @@ def test_targets(root):
     return result.stdout.split()
 
 
-def unit_test(unit, targets):
+# The controller's unit benches each compile a few of its files. A row on one
+# of those files runs that bench first and then the top-level scenarios. Lint
+# targets are left out, because a stop in lint reads as a build error, and so
+# are the model, reference and header checks, which read no RTL.
+FPC_NO_RTL = ("test-fpc-model", "test-fpc-ref", "test-fpc-regs-header")
+FPC_BENCH = {
+    "cent": "cent", "law": "law", "drive": "law", "mac": "law", "mode": "mode",
+    "spiral": "mode", "out": "mode", "tlm_fifo": "mode", "regs": "regs",
+    "counters": "regs", "stats": "regs",
+}
+
+
+def known_failures(root):
+    """Tests expected to fail, which can kill no mutant."""
+    path = os.path.join(root, "dv", "known_failures.txt")
+    if not os.path.exists(path):
+        return set()
+    with open(path, encoding="utf-8") as handle:
+        return {raw.split()[0] for raw in handle if raw.strip() and not raw.startswith("#")}
+
+
+def unit_test(unit, targets, path):
     own = [t for t in targets if t == f"test-{unit}" or t.startswith(f"test-{unit}-")]
-    return " ".join(own)
+    if unit != "fpc":
+        return " ".join(own)
+    benches = {f"test-fpc-{bench}" for bench in FPC_BENCH.values()}
+    stem = os.path.basename(path)[len("cpd_fpc_"):-len(".sv")]
+    first = [f"test-fpc-{FPC_BENCH[stem]}"] if stem in FPC_BENCH else []
+    scenarios = [t for t in own
+                 if t not in benches and t not in FPC_NO_RTL and not t.endswith("-lint")]
+    return " ".join([t for t in first if t in own] + scenarios)
 
 
 # -----------------------------------------------------------------------------
@@ -257,7 +285,8 @@ def main():
     rows = read_table(table_path)
     taken = {(r["file"], int(r["line"])) for r in rows}
     units = args.unit or UNITS
-    targets = test_targets(args.root)
+    failing = known_failures(args.root)
+    targets = [t for t in test_targets(args.root) if t not in failing]
 
     control, datapath = candidates(args.root, units, taken)
     half = args.count // 2
@@ -270,7 +299,7 @@ def main():
     next_id = max((int(r["id"]) for r in rows), default=0) + 1
     missing = set()
     for unit, path, number, old, new in picked:
-        test = unit_test(unit, targets)
+        test = unit_test(unit, targets, path)
         if not test:
             missing.add(unit)
         rows.append({"id": next_id, "unit": unit, "file": path, "line": number,
