@@ -34,3 +34,30 @@ formal-run-fpc-%:
 	printf "%-12s %-22s %-6s %-6s %-8s %4d s\n" fpc-$* "$$engine" "$$mode" "$${depth:--}" \
 	  $$result $$secs > $(FORMAL_BUILD)/fpc-$*.result; \
 	test "$$result" = PASS
+
+# -----------------------------------------------------------------------------
+# Equivalence of a surviving controller mutant
+# -----------------------------------------------------------------------------
+# fpc-equiv-<id> copies the RTL into the build folder, applies row <id> of
+# the mutant table to the copy as run.py does, and has eqy compare the
+# module of the row's file in the product (gold) with the copy (gate).
+FPC_EQUIV_BUILD = $(abspath $(FORMAL_BUILD))/equiv
+FPC_EQUIV_ROW   = import sys; sys.path.insert(0, 'dv/mutants'); \
+                  from draw import read_table; from run import apply; \
+                  row = [r for r in read_table('dv/mutants/mutants.tsv') if r['id'] == '$*'][0]
+
+fpc-equiv-%:
+	@rm -rf $(FPC_EQUIV_BUILD)/$* && mkdir -p $(FPC_EQUIV_BUILD)/$*/gate
+	@cp -r rtl $(FPC_EQUIV_BUILD)/$*/gate/
+	@$(PYTHON) -c "$(FPC_EQUIV_ROW); line, status = apply('$(FPC_EQUIV_BUILD)/$*/gate', row); \
+	  sys.exit(status or 0); " || { echo "fpc-equiv-$*: row not applied"; exit 1; }
+	@module=$$($(PYTHON) -c "$(FPC_EQUIV_ROW); print(row['file'].split('/')[-1][:-3])"); \
+	sources=$$(grep -v '^//' rtl/fpc/fpc.f | grep '\.sv$$'); \
+	{ printf '[gold]\nread_slang --top %s' $$module; printf ' $(CURDIR)/%s' $$sources; \
+	  printf '\nprep -top %s\n\n[gate]\nread_slang --top %s' $$module $$module; \
+	  printf ' $(FPC_EQUIV_BUILD)/$*/gate/%s' $$sources; \
+	  printf '\nprep -top %s\n\n[strategy sat]\nuse sat\ndepth 10\n' $$module; \
+	} > $(FPC_EQUIV_BUILD)/$*/mutant.eqy
+	@cd $(FPC_EQUIV_BUILD)/$* && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) \
+	  eqy -f -d work mutant.eqy > eqy.log 2>&1; \
+	  tail -1 eqy.log; grep -q "DONE (PASS" eqy.log
