@@ -40,7 +40,9 @@ formal-run-fpc-%:
 # -----------------------------------------------------------------------------
 # fpc-equiv-<id> copies the RTL into the build folder, applies row <id> of
 # the mutant table to the copy as run.py does, and has eqy compare the
-# module of the row's file in the product (gold) with the copy (gate).
+# module of the row's file in the product (gold) with the copy (gate). Both
+# are read with SYNTHESIS defined, so that the assertions stay out of the
+# comparison and the sequence assertions do not stop the front end.
 FPC_EQUIV_BUILD = $(abspath $(FORMAL_BUILD))/equiv
 FPC_EQUIV_ROW   = import sys; sys.path.insert(0, 'dv/mutants'); \
                   from draw import read_table; from run import apply; \
@@ -53,8 +55,8 @@ fpc-equiv-%:
 	  sys.exit(status or 0); " || { echo "fpc-equiv-$*: row not applied"; exit 1; }
 	@module=$$($(PYTHON) -c "$(FPC_EQUIV_ROW); print(row['file'].split('/')[-1][:-3])"); \
 	sources=$$(grep -v '^//' rtl/fpc/fpc.f | grep '\.sv$$'); \
-	{ printf '[gold]\nread_slang --top %s' $$module; printf ' $(CURDIR)/%s' $$sources; \
-	  printf '\nprep -top %s\n\n[gate]\nread_slang --top %s' $$module $$module; \
+	{ printf '[gold]\nread_slang -D SYNTHESIS --top %s' $$module; printf ' $(CURDIR)/%s' $$sources; \
+	  printf '\nprep -top %s\n\n[gate]\nread_slang -D SYNTHESIS --top %s' $$module $$module; \
 	  printf ' $(FPC_EQUIV_BUILD)/$*/gate/%s' $$sources; \
 	  printf '\nprep -top %s\n\n[strategy sat]\nuse sat\ndepth 10\n' $$module; \
 	} > $(FPC_EQUIV_BUILD)/$*/mutant.eqy

@@ -53,10 +53,9 @@ module cpd_fpc_tlm_formal
   // ---------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------
-  // Drive words come at least GAP cycles apart, far fewer than the engine
-  // allows, and a soft reset is cleared only while the engine is idle, so
-  // never in the cycles from a drive word to its record write. The sink is
-  // free.
+  // Drive words come at least GAP cycles apart, a far closer spacing than
+  // the engine's, and a soft reset is cleared only while the engine is idle,
+  // so never from a drive word to its record write. The sink is free.
   logic           init_r;
   logic [GAP-1:0] recent_r;
 
