@@ -440,7 +440,7 @@ Verification chapter.
      - One drive stage for every mode, slew first and clamp last, with the
        last word issued as the slew reference. Every word is checked against
        the limits of its own tick.
-     - Proofs fpc-drive-limits and fpc-drive-slew in make formal,
+     - Proof fpc-drive (limits and slew) in make formal,
        test-fpc-narrow-limits-idle, -open, -scan, -track and -hold,
        test-fpc-open-beyond-limits, test-fpc-scan-beyond-limits
    * - F2

@@ -401,9 +401,12 @@ module cpd_fpc_mode
   ) || (step_r == $past(
       step_r
   ) + 1'b1));
+`ifndef FORMAL
+  // Sequence form, which the formal front end does not take
   a_busy_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_tick_valid |-> o_busy [* FPC_BUSY] ##1 !o_busy);
+`endif
 
   // One plan per tick, with its events
   a_plan_step :

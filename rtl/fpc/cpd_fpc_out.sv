@@ -212,9 +212,12 @@ module cpd_fpc_out
   ));
   a_write_after_drive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !tlm_write_r || $past(i_drive_valid));
+`ifndef FORMAL
+  // Sequence form, which the formal front end does not take
   a_drive_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_drive_valid |=> !i_drive_valid [* (FPC_OFF_LAT - FPC_LATENCY + 1)]);
+`endif
 `endif
 
 endmodule
