@@ -22,5 +22,6 @@ Cannes-SCPPM Datasheet
    fpc/controller
    fpc/interface
    fpc/verification
+   fpc/formal
    verification
    design_review

@@ -15,10 +15,12 @@ checks them in every unit and top-level test. ``make formal`` runs the
 controller's proofs with the decoder's, prints engine, mode, depth, result
 and run time of each, and fails when any of them is not a pass.
 
-cpd_fpc_mode and cpd_fpc_out also hold sequence assertions (a_busy_window,
-a_drive_spacing), which the formal front end refuses. The RTL is therefore
-read with SYNTHESIS defined, and each harness restates the RTL's properties
-on the unit's own signals.
+The harnesses read the RTL with SYNTHESIS defined, so its assertions are
+left out, and each harness restates the RTL's properties on the unit's own
+signals. Six harness checks have no concurrent twin in the RTL: a_mode_request,
+a_record_pair, the converse of a_drop_full, and a_read_bus, a_write_bus and
+a_write_taken on the shared slave, whose module the controller does not
+change.
 
 The assumptions of the harnesses are the contracts of the neighbouring
 units, and each is checked in simulation by an RTL assertion: a tick only
