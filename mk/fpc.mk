@@ -37,9 +37,11 @@ FPC_CORNERS   := sigma-below-min sigma-at-min light-one-quadrant light-two-quadr
 FPC_RESETS    := reset-alone reset-mid-traffic reset-first-cycle srst-alone srst-mid-traffic \
                  srst-first-cycle
 FPC_CLOSED    := closed-track closed-reference
+FPC_COVER     := cov-timeout-sample cov-law-saturation cov-scan-saturation \
+                 cov-mode-requests cov-srst-modes cov-out-extremes cov-regs-strobes-all
 FPC_RANDOM    := 1 2 3
 FPC_ALIGNED   := 1 2
-FPC_SCENARIOS := $(FPC_REGS) $(FPC_OPEN) $(FPC_CORNERS) $(FPC_RESETS) $(FPC_CLOSED) \
+FPC_SCENARIOS := $(FPC_REGS) $(FPC_OPEN) $(FPC_CORNERS) $(FPC_RESETS) $(FPC_CLOSED) $(FPC_COVER) \
                  $(addprefix random-,$(FPC_RANDOM)) $(addprefix aligned-,$(FPC_ALIGNED)) \
                  aligned-d
 
@@ -85,6 +87,19 @@ $(call fpc_run,$(1),$(FPC_TB_BUILD)/$(1))
 endef
 
 $(foreach name,$(FPC_SCENARIOS),$(eval $(call fpc_scenario,$(name))))
+
+# -----------------------------------------------------------------------------
+# Long scenarios
+# -----------------------------------------------------------------------------
+# TICK_TO at 2^24 - 1 takes about two minutes of simulation, so it runs only
+# with make fpc-long, outside make test.
+FPC_LONG := cov-timeout-max
+
+.PHONY: fpc-long $(addprefix test-fpc-,$(FPC_LONG))
+
+$(foreach name,$(FPC_LONG),$(eval $(call fpc_scenario,$(name))))
+
+fpc-long: $(addprefix test-fpc-,$(FPC_LONG))
 
 # -----------------------------------------------------------------------------
 # Plant check

@@ -235,6 +235,20 @@ aligned-1, aligned-2  Random commits, mode requests, OPEN writes, soft and
                       before to 64 cycles after the last cycle of an update,
                       at D = 1, with timeouts between samples
 aligned-d             The same at D of 2 or 4, with commits of another D
+cov-timeout-sample    Samples in timeout cycles at D = 2 and TICK_TO of 128,
+                      and a commit of D = 1 taken at such a boundary
+cov-law-saturation    Matrix, section and law outputs saturated both ways
+cov-scan-saturation   Spiral targets saturated both ways on both axes, a
+                      spiral of ring 0 only, SCAN_RINGS of 63, then lowered
+                      in mid-spiral
+cov-mode-requests     Requests of every code (0 to 7, and one with the high
+                      bits set) from every mode
+cov-srst-modes        Soft reset in every mode
+cov-out-extremes      OFF_K, OFF_DEC and TLM_DEC at 0 and 15, STAT_W of 0,
+                      16, 17 and 31
+cov-regs-strobes-all  All 16 byte strobe patterns on every read-write register
+cov-timeout-max       TICK_TO at 2^24 - 1, one timeout tick after an update
+                      (make fpc-long, outside make test)
 plant-phi             The plant's normal distribution function against SciPy
 ===================== =========================================================
 
@@ -255,57 +269,93 @@ F7    fpc-acquisition, scan-dwell-below-acq
 F8    open-offload
 ===== =========================================================================
 
-5 Cover Points
---------------
+5 Coverage
+----------
+
+Line and branch coverage are counted by Verilator in every simulation of
+make test, including the unit benches, and make coverage merges the data
+files that make test leaves behind. It fails below 90% of the lines or of
+the branches of any unit, on an exclusion without a reason, and on a cover
+point of the test plan that no run hit. The figures of the controller's
+unit (rtl/fpc) are given in the following table. They were measured by make
+coverage after a run of the 81 controller targets of make test alone, so
+the decoder's units show no data in that report.
+
+======== ================= ================= ===================================
+Figure   Before cov cases  With cov cases    Exclusions
+======== ================= ================= ===================================
+Lines    501/524 (95.6%)   501/508 (98.6%)   16 lines, two reasons
+Branches 263/272 (96.7%)   265/272 (97.4%)   None
+======== ================= ================= ===================================
+
+The exclusions are listed in dv/coverage_exclusions.txt, each with its
+reason. The reset image of the loop set is a constant function evaluated
+during elaboration only. The timeout timer's hold at its ceiling cannot be
+reached, because only a soft reset blocks a tick and it lasts at most 62
+cycles after the tick that restarted the timer.
+
+The 7 lines and 7 branches still counted as missed are reached, but
+Verilator 5.052 loses the counter of an if or case arm whose body is a
+return statement in a function. A module of a few lines reproduces this.
+They are the saturating arms of the ratio, the law's data and drive
+words and the spiral target, and the coefficient arms of the read-back.
+Each is shown reached by its block count less the count of the next arm,
+and cov-law-saturation and cov-scan-saturation give saturated words that
+the model confirms. They are kept in the figures rather than excluded.
+
+Saturation of the 32-bit counters and the wrap of the tick number need
+2^32 events and were not run. TICK_TO at 2^24 - 1 (cov-timeout-max, make
+fpc-long) gave its timeout tick in the specified cycle, but the run ends on
+the watchdog in its final phase and is listed as a known failure.
 
 The cover points of the following table are properties in cpd_fpc_cover on
-the ports and the nets of cpd_fpc_top. Their counts are read from the
-coverage data of the test run.
+the ports and the nets of cpd_fpc_top. Their hits are those of make
+coverage for the same run, and every point was hit.
 
 ======================= ============================================ =======
 Cover point             Event                                        Hits
 ======================= ============================================ =======
-c_tick_update           Tick of an update                            7111
-c_tick_timeout          Timeout tick                                 10472
-c_tick_dark             Dark update                                  1284
-c_ratio_plus_one        e_x of +32,767                               56
-c_ratio_minus_one       e_x of -32,768                               32
-c_overrun               Update dropped as an overrun                 298
-c_overrun_busy          Overrun with the engine busy                 278
-c_take_set              Tick that makes a pending set active         104
-c_commit_at_tick        Commit accepted in the cycle of a tick       17
-c_commit_pending_commit Commit accepted while a set is pending       4
-c_request_at_tick       Mode request accepted in the cycle of a tick 25
-c_sample_first_cycle    Sample in the first cycle after a hard reset 1
-c_mode_idle             Tick in IDLE                                 567
-c_mode_open             Tick in OPEN                                 809
-c_mode_scan             Tick in SCAN                                 10428
-c_mode_track            Tick in TRACK                                5134
-c_mode_hold             Tick in HOLD                                 631
-c_track_load            TRACK entry load                             69
-c_acquired              Entry to TRACK                               90
-c_acquired_from_hold    Entry to TRACK from HOLD                     6
-c_loss                  Loss of signal                               42
-c_hold_by_loss          Cycle in a HOLD entered by loss of signal    74364
-c_scan_fail             End of the spiral                            38
-c_hold_to_scan          HOLD to SCAN                                 3
-c_hold_to_idle          HOLD to IDLE                                 17
-c_over_hi_x             Target above HI on X                         587
-c_under_lo_x            Target below LO on X                         220
-c_over_hi_y             Target above HI on Y                         362
-c_under_lo_y            Target below LO on Y                         435
-c_limit_open            Limit hit in OPEN                            237
-c_limit_scan            Limit hit in SCAN                            260
-c_limit_hold            Limit hit in HOLD                            35
-c_limit_idle            Limit hit in IDLE                            177
-c_tlm_drop              Telemetry record dropped                     10032
-c_tlm_stall             Cycle with a beat stalled                    1296842
-c_tlm_stall_last        Cycle with a second beat stalled             1694
-c_irq                   Rise of o_irq                                9
-c_srst_busy             Soft reset cycle with the engine busy        303
-c_srst_half_record      Soft reset cycle with a second beat stalled  30
-c_reset_busy            Hard reset with the engine busy              32
-c_reset_half_record     Hard reset with a second beat presented      29
+c_tick_update           Tick of an update                              46028
+c_tick_timeout          Timeout tick                                   11185
+c_tick_dark             Dark update                                     1629
+c_ratio_plus_one        e_x of +32,767                                   104
+c_ratio_minus_one       e_x of -32,768                                    82
+c_overrun               Update dropped as an overrun                     453
+c_overrun_busy          Overrun with the engine busy                     433
+c_take_set              Tick that makes a pending set active             212
+c_commit_at_tick        Commit accepted in the cycle of a tick            28
+c_commit_pending_commit Commit accepted while a set is pending             3
+c_request_at_tick       Mode request accepted in the cycle of a tick      37
+c_sample_first_cycle    Sample in the first cycle after a hard reset       2
+c_mode_idle             Tick in IDLE                                    2032
+c_mode_open             Tick in OPEN                                     942
+c_mode_scan             Tick in SCAN                                   10940
+c_mode_track            Tick in TRACK                                  42546
+c_mode_hold             Tick in HOLD                                     734
+c_track_load            TRACK entry load                                 128
+c_acquired              Entry to TRACK                                   151
+c_acquired_from_hold    Entry to TRACK from HOLD                           7
+c_loss                  Loss of signal                                    57
+c_hold_by_loss          Cycle in a HOLD entered by loss of signal      76580
+c_scan_fail             End of the spiral                                 62
+c_hold_to_scan          HOLD to SCAN                                      13
+c_hold_to_idle          HOLD to IDLE                                      24
+c_over_hi_x             Target above HI on X                             858
+c_under_lo_x            Target below LO on X                           10575
+c_over_hi_y             Target above HI on Y                             443
+c_under_lo_y            Target below LO on Y                             579
+c_limit_open            Limit hit in OPEN                                285
+c_limit_scan            Limit hit in SCAN                                274
+c_limit_hold            Limit hit in HOLD                                 37
+c_limit_idle            Limit hit in IDLE                                261
+c_tlm_drop              Telemetry record dropped                       10033
+c_tlm_stall             Cycle with a beat stalled                    1297627
+c_tlm_stall_last        Cycle with a second beat stalled                2088
+c_irq                   Rise of o_irq                                     22
+c_srst_busy             Soft reset cycle with the engine busy            857
+c_srst_half_record      Soft reset cycle with a second beat stalled       30
+c_reset_busy            Hard reset with the engine busy                   47
+c_reset_half_record     Hard reset with a second beat presented           38
 ======================= ============================================ =======
 
 6 Targets

@@ -385,7 +385,7 @@ def regs_steps(case, scenario, rng):
             old = int(rng.integers(0, 1 << 32))
             lines.append(f"wr {address:03x} {old:08x} 0 f")
             expected = stored(name, old)
-            for strobe in (0x0, 0x1, 0x2, 0x4, 0x8, 0x5, 0xA, 0x3, 0xC):
+            for strobe in case.get("strobes", (0x0, 0x1, 0x2, 0x4, 0x8, 0x5, 0xA, 0x3, 0xC)):
                 new = int(rng.integers(0, 1 << 32))
                 lines.append(f"wr {address:03x} {new:08x} 0 {strobe:x}")
                 bytes_mask = 0
