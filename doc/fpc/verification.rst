@@ -446,14 +446,11 @@ Every drive step rings the mirror's resonance, which the notch cancels and
 the loop therefore does not damp, and a ring that leaves the deadband
 releases the integrators.
 
-The following were not run:
+The following were not run, or not run in full:
 
-- The tick timeout at its largest value (2^24 - 1 cycles), only at its
-  floor.
+- The tick timeout at its largest value (2^24 - 1 cycles) runs only in
+  make fpc-long (test-fpc-cov-timeout-max), outside make test.
 - Random cases beyond the seeds of make test, except the seeds 4 to 23 of
   make fpc-random, which were run once for each case and passed.
-- Line and branch coverage of the controller's units, and a check of these
-  cover points as a make target. The counts above were read with
-  verilator_coverage from the coverage data of one run of the tests, before
-  the aligned cases were added.
-- The netlist test and the reset X check.
+- The netlist test runs one case (closed-track) on the synthesized netlist
+  (make netlist-test-fpc), not the whole test set.
