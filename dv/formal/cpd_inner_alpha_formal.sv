@@ -99,7 +99,7 @@ module cpd_inner_alpha_formal
   logic [WB_DEPTH-1:0] needed;
 
   assign fwd = u_inner.u_schedule.fwd_d[FWD_REC];
-  assign bwd = u_inner.u_schedule.bwd_d[EXT_IN-1];
+  assign bwd = u_inner.u_schedule.bwd_d[ALPHA_RD];
 
   always_comb begin
     needed = '0;

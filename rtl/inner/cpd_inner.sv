@@ -47,6 +47,7 @@ module cpd_inner
   logic                          alpha_rd_en;
   logic          [WB_ADDR_W-1:0] alpha_rd_addr;
   logic          [  ENGINES-1:0] wr_last;
+  logic                          wr_last_r;
 
   cpd_inner_schedule u_schedule (
       .i_clk          (i_clk),
@@ -56,7 +57,7 @@ module cpd_inner
       .i_m_code       (i_m_code),
       .i_first_iter   (i_first_iter),
       .i_metric       (i_metric),
-      .i_wr_last      (&wr_last),
+      .i_wr_last      (wr_last_r),
       .o_busy         (o_busy),
       .o_done         (o_done),
       .o_clear        (clear),
@@ -179,31 +180,55 @@ module cpd_inner
   // ---------------------------------------------------------------------------
   // An engine reaches into the next bank only for the straddling symbol of an
   // even engine at M=16, in a slot where the owner of that bank is idle.
+  logic [LLR_BANKS-1:0][LLR_LANES-1:0]                route_rd_en;
+  logic [LLR_BANKS-1:0][LLR_LANES-1:0][LLR_ROW_W-1:0] route_rd_row;
+  logic [LLR_BANKS-1:0][LLR_LANES-1:0]                route_wr_en;
+  logic [LLR_BANKS-1:0][LLR_LANES-1:0][LLR_ROW_W-1:0] route_wr_row;
+  logic [LLR_BANKS-1:0][LLR_LANES-1:0][    LLR_W-1:0] route_wr_data;
+
   always_comb begin
-    o_llr_rd_en   = '0;
-    o_llr_rd_row  = '0;
-    o_llr_wr_en   = '0;
-    o_llr_wr_row  = '0;
-    o_llr_wr_data = '0;
+    route_rd_en   = '0;
+    route_rd_row  = '0;
+    route_wr_en   = '0;
+    route_wr_row  = '0;
+    route_wr_data = '0;
     for (int e = 0; e < ENGINES; e++) begin
       for (int p = 0; p < PORTS; p++) begin
         for (int bank = e; bank <= e + 1 && bank < LLR_BANKS; bank++) begin
           for (int lane = 0; lane < LLR_LANES; lane++) begin
             if (rd_req[e][p].en && (bank == e + int'(rd_req[e][p].next)) &&
                 (int'(rd_req[e][p].lane) == lane)) begin
-              o_llr_rd_en[bank][lane]  = 1'b1;
-              o_llr_rd_row[bank][lane] = rd_req[e][p].row;
+              route_rd_en[bank][lane]  = 1'b1;
+              route_rd_row[bank][lane] = rd_req[e][p].row;
             end
             if (wr_req[e][p].en && (bank == e + int'(wr_req[e][p].next)) &&
                 (int'(wr_req[e][p].lane) == lane)) begin
-              o_llr_wr_en[bank][lane]   = 1'b1;
-              o_llr_wr_row[bank][lane]  = wr_req[e][p].row;
-              o_llr_wr_data[bank][lane] = wr_data[e][p];
+              route_wr_en[bank][lane]   = 1'b1;
+              route_wr_row[bank][lane]  = wr_req[e][p].row;
+              route_wr_data[bank][lane] = wr_data[e][p];
             end
           end
         end
       end
     end
+  end
+
+  // Route output register. The engines and the LLR memory lie far apart, so
+  // every request takes a cycle on the way, and the phase ends a cycle later
+  // to let its last write land.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_srst) begin
+      o_llr_rd_en <= '0;
+      o_llr_wr_en <= '0;
+      wr_last_r   <= 1'b0;
+    end else begin
+      o_llr_rd_en <= route_rd_en;
+      o_llr_wr_en <= route_wr_en;
+      wr_last_r   <= &wr_last;
+    end
+    o_llr_rd_row  <= route_rd_row;
+    o_llr_wr_row  <= route_wr_row;
+    o_llr_wr_data <= route_wr_data;
   end
 
 `ifndef SYNTHESIS

@@ -45,6 +45,8 @@ module cpd_inner_engine
   localparam int WB_DELAY = EXT_OUT - BWD_IN;
   localparam int FWD_DEPTH = FWD_REC + 1;
   localparam int BWD_DEPTH = BWD_REC + 1;
+  localparam int FWD_MET_DELAY = FWD_IN - FWD_MET - 1;
+  localparam int BWD_MET_DELAY = BWD_IN - BWD_MET - 1;
 
   localparam logic ODD_ENGINE = ENGINE[0];
   localparam logic LAST_ENGINE = (ENGINE == ENGINES - 1);
@@ -177,15 +179,22 @@ module cpd_inner_engine
     return met;
   endfunction
 
-  chunk_met_t fwd_met_r;
-  chunk_met_t bwd_met_r;
+  chunk_met_t fwd_met_r[FWD_MET_DELAY+1];
+  chunk_met_t bwd_met_r[BWD_MET_DELAY+1];
 
   assign fwd_half = half_of(fwd_tok[FWD_MET].step[0], fwd_tok[FWD_MET].chunk[0]);
   assign bwd_half = half_of(bwd_tok[BWD_MET].step[0], bwd_tok[BWD_MET].chunk[0]);
 
+  // Metrics wait here for the LLRs, which come from further away
   always_ff @(posedge i_clk) begin
-    fwd_met_r <= chunk_metrics(fwd_word_r, fwd_half);
-    bwd_met_r <= chunk_metrics(bwd_word_r, bwd_half);
+    fwd_met_r[0] <= chunk_metrics(fwd_word_r, fwd_half);
+    bwd_met_r[0] <= chunk_metrics(bwd_word_r, bwd_half);
+    for (int k = 1; k <= FWD_MET_DELAY; k++) begin
+      fwd_met_r[k] <= fwd_met_r[k-1];
+    end
+    for (int k = 1; k <= BWD_MET_DELAY; k++) begin
+      bwd_met_r[k] <= bwd_met_r[k-1];
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -243,22 +252,23 @@ module cpd_inner_engine
     end
   end
 
-  // Returned LLRs, steered by the lane of each request
-  llr_req_t [LLR_RD_LAT-1:0][PORTS-1:0] rd_req_r;
-  llr_t                                 port_data [PORTS];
-  llr_t                                 low_r     [PORTS];
-  sym_llr_t                             fwd_llr_r;
+  // Returned LLRs, steered by the lane of each request. The route of
+  // cpd_inner holds each request a cycle on its way to the LLR memory.
+  llr_req_t [PRIOR_LAT-1:0][PORTS-1:0] rd_req_r;
+  llr_t                                port_data [PORTS];
+  llr_t                                low_r     [PORTS];
+  sym_llr_t                            fwd_llr_r;
 
   always_ff @(posedge i_clk) begin
-    rd_req_r <= {rd_req_r[LLR_RD_LAT-2:0], o_rd_req};
+    rd_req_r <= {rd_req_r[PRIOR_LAT-2:0], o_rd_req};
   end
 
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
-      if (rd_req_r[LLR_RD_LAT-1][p].next) begin
-        port_data[p] = i_rd_next[rd_req_r[LLR_RD_LAT-1][p].lane];
+      if (rd_req_r[PRIOR_LAT-1][p].next) begin
+        port_data[p] = i_rd_next[rd_req_r[PRIOR_LAT-1][p].lane];
       end else begin
-        port_data[p] = i_rd_own[rd_req_r[LLR_RD_LAT-1][p].lane];
+        port_data[p] = i_rd_own[rd_req_r[PRIOR_LAT-1][p].lane];
       end
     end
   end
@@ -269,7 +279,7 @@ module cpd_inner_engine
 
   // Bits 4 and up arrive a cycle after bits 0 to 3
   always_ff @(posedge i_clk) begin
-    if (fwd_tok[FWD_MET].valid && fwd_tok[FWD_MET].first) begin
+    if (fwd_tok[FWD_IN-1].valid && fwd_tok[FWD_IN-1].first) begin
       for (int k = 0; k < SYM_BITS_MAX; k++) begin
         if (i_first_iter || k >= int'(sym_bits_m)) begin
           fwd_llr_r[k] <= '0;
@@ -285,12 +295,17 @@ module cpd_inner_engine
   // ---------------------------------------------------------------------------
   // Window buffer slice of this engine
   // ---------------------------------------------------------------------------
+  // The shared RAM is read a cycle early and its data registered here, so the
+  // wires from the RAM to every engine have a cycle of their own
   logic     [WB_W-1:0] wb_rd_data;
   sym_llr_t            bwd_llr;
 
   assign o_wb_wr_data = {fwd_llr_r, fwd_pos_d[FWD_IN]};
-  assign wb_rd_data   = i_wb_rd_data;
   assign bwd_llr      = wb_rd_data[WB_W-1-:SYM_BITS_MAX*LLR_W];
+
+  always_ff @(posedge i_clk) begin
+    wb_rd_data <= i_wb_rd_data;
+  end
 
   // ---------------------------------------------------------------------------
   // Forward recursion
@@ -311,7 +326,7 @@ module cpd_inner_engine
       .i_m_code(mode_r),
       .i_chunk (fwd_tok[FWD_IN].chunk),
       .i_first (fwd_tok[FWD_IN].first),
-      .i_met   (fwd_met_r),
+      .i_met   (fwd_met_r[FWD_MET_DELAY]),
       .i_llr   (fwd_llr_r),
       .o_x     (fwd_x_unused),
       .o_e     (fwd_e_unused),
@@ -352,11 +367,15 @@ module cpd_inner_engine
 
   assign o_alpha_end = alpha_end_r;
 
-  // Forward metric of each step for the backward pass
+  // Forward metric of each step for the backward pass, read like the window
+  // buffer a cycle early
   sm_t alpha_rd;
 
   assign o_alpha_wr_data = alpha_in;
-  assign alpha_rd        = i_alpha_rd_data;
+
+  always_ff @(posedge i_clk) begin
+    alpha_rd <= i_alpha_rd_data;
+  end
 
   // ---------------------------------------------------------------------------
   // Backward recursion
@@ -380,7 +399,7 @@ module cpd_inner_engine
       .i_m_code(mode_r),
       .i_chunk (bwd_tok[BWD_IN].chunk),
       .i_first (bwd_tok[BWD_IN].first),
-      .i_met   (bwd_met_r),
+      .i_met   (bwd_met_r[BWD_MET_DELAY]),
       .i_llr   (bwd_llr),
       .o_x     (bwd_x),
       .o_e     (bwd_e),

@@ -25,15 +25,21 @@ package cpd_inner_pkg;
   // Pipeline offsets from the schedule cycle
   // ---------------------------------------------------------------------------
   localparam int FWD_MET = 4;
-  localparam int FWD_IN = 5;
+  localparam int FWD_IN = 6;
   localparam int BWD_MET = 5;
-  localparam int BWD_IN = 6;
+  localparam int BWD_IN = 8;
   localparam int BRANCH = 7;
   localparam int FWD_REC = FWD_IN + BRANCH;
   localparam int BWD_REC = BWD_IN + BRANCH;
   localparam int EXT_IN = BWD_REC;
   localparam int EXT_LLR = EXT_IN + 7;
   localparam int EXT_OUT = EXT_IN + 8;
+
+  // Registers between the units and shared RAMs
+  localparam int ROUTE_LAT = 1;
+  localparam int PRIOR_LAT = ROUTE_LAT + LLR_RD_LAT;
+  localparam int WB_RD = BWD_IN - 2;
+  localparam int ALPHA_RD = EXT_IN - 2;
 
   localparam int WB_W = SYM_BITS_MAX * LLR_W + LLR_ROW_W + LANE_W;
 

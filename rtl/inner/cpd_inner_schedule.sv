@@ -140,9 +140,10 @@ module cpd_inner_schedule
   // Window buffer ports
   // ---------------------------------------------------------------------------
   // Every engine uses the same window buffer address in a cycle. Steps past
-  // the end of a segment write entries that no real step reads.
+  // the end of a segment write entries that no real step reads. Reads leave a
+  // cycle ahead of use, because every engine registers the data it gets.
   tok_t fwd_d[FWD_REC+1];
-  tok_t bwd_d[EXT_IN];
+  tok_t bwd_d[ALPHA_RD+1];
   logic wb_wr_en;
   logic wb_rd_en;
   logic alpha_wr_en;
@@ -154,34 +155,34 @@ module cpd_inner_schedule
   assign o_wb_wr_en      = wb_wr_en;
   assign o_wb_wr_addr    = fwd_d[FWD_IN].step[WB_ADDR_W-1:0];
   assign o_wb_rd_en      = wb_rd_en;
-  assign o_wb_rd_addr    = bwd_d[BWD_IN-1].step[WB_ADDR_W-1:0];
+  assign o_wb_rd_addr    = bwd_d[WB_RD].step[WB_ADDR_W-1:0];
   assign o_alpha_wr_en   = alpha_wr_en;
   assign o_alpha_wr_addr = fwd_d[FWD_REC].step[WB_ADDR_W-1:0];
   assign o_alpha_rd_en   = alpha_rd_en;
-  assign o_alpha_rd_addr = bwd_d[EXT_IN-1].step[WB_ADDR_W-1:0];
+  assign o_alpha_rd_addr = bwd_d[ALPHA_RD].step[WB_ADDR_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_srst) begin
       for (int k = 1; k <= FWD_REC; k++) begin
         fwd_d[k] <= '0;
       end
-      for (int k = 1; k < EXT_IN; k++) begin
+      for (int k = 1; k <= ALPHA_RD; k++) begin
         bwd_d[k] <= '0;
       end
     end else begin
       for (int k = 1; k <= FWD_REC; k++) begin
         fwd_d[k] <= fwd_d[k-1];
       end
-      for (int k = 1; k < EXT_IN; k++) begin
+      for (int k = 1; k <= ALPHA_RD; k++) begin
         bwd_d[k] <= bwd_d[k-1];
       end
     end
   end
 
   assign wb_wr_en    = fwd_d[FWD_IN].valid && fwd_d[FWD_IN].first;
-  assign wb_rd_en    = bwd_d[BWD_IN-1].valid && bwd_d[BWD_IN-1].first;
+  assign wb_rd_en    = bwd_d[WB_RD].valid && bwd_d[WB_RD].first;
   assign alpha_wr_en = fwd_d[FWD_REC].valid && fwd_d[FWD_REC].last;
-  assign alpha_rd_en = bwd_d[EXT_IN-1].valid && bwd_d[EXT_IN-1].first;
+  assign alpha_rd_en = bwd_d[ALPHA_RD].valid && bwd_d[ALPHA_RD].first;
 
 `ifndef SYNTHESIS
   // ---------------------------------------------------------------------------
