@@ -194,20 +194,19 @@ module cpd_outer
   end
 
   // Routing of read data back to the engines
-  bank_map_t                       route_bank_d[ST_ROUTE+1];
-  logic      [POS-1:0][LANE_W-1:0] route_lane_d[ST_ROUTE+1];
-  logic      [POS-1:0]             route_keep_d[ST_ROUTE+1];
-  logic                            route_odd_d [ST_ROUTE+1];
+  bank_map_t                       route_bank_d[ST_ENGINE+1];
+  logic      [POS-1:0][LANE_W-1:0] route_lane_d[ ST_ROUTE+1];
+  logic      [POS-1:0]             route_keep_d[ST_ENGINE+1];
+  logic                            route_odd_d [ST_ENGINE+1];
 
   assign route_bank_d[0] = fwd_bank;
   assign route_lane_d[0] = fwd_lane;
   assign route_keep_d[0] = fwd_keep;
   assign route_odd_d[0]  = rate23 && odd_cycle;
 
-  for (genvar k = 1; k <= ST_ROUTE; k++) begin : g_route_pipe
+  for (genvar k = 1; k <= ST_ENGINE; k++) begin : g_route_pipe
     always_ff @(posedge i_clk) begin
       route_bank_d[k] <= route_bank_d[k-1];
-      route_lane_d[k] <= route_lane_d[k-1];
       route_odd_d[k]  <= route_odd_d[k-1];
       if (!i_rst_n || i_srst) begin
         route_keep_d[k] <= '0;
@@ -217,11 +216,20 @@ module cpd_outer
     end
   end
 
+  for (genvar k = 1; k <= ST_ROUTE; k++) begin : g_lane_pipe
+    always_ff @(posedge i_clk) begin
+      route_lane_d[k] <= route_lane_d[k-1];
+    end
+  end
+
   logic [ENGINES-1:0][2:0][LLR_W-1:0] eng_llr;
   logic [POS-1:0][LLR_BANKS-1:0][LLR_W-1:0] lane_data;
+  logic [POS-1:0][LLR_BANKS-1:0][LLR_W-1:0] lane_data_r;
 
   // A position uses one lane in every bank, so its lane is picked once for
-  // all engines and each engine then only selects a bank
+  // all engines and each engine then only selects a bank. The picked lanes
+  // are registered before they cross to the engines, which are spread over
+  // the whole decoder.
   always_comb begin
     for (int g = 0; g < POS; g++) begin
       for (int b = 0; b < LLR_BANKS; b++) begin
@@ -230,15 +238,19 @@ module cpd_outer
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    lane_data_r <= lane_data;
+  end
+
   always_comb begin
     for (int e = 0; e < ENGINES; e++) begin
       logic [POS-1:0][LLR_W-1:0] data;
       for (int g = 0; g < POS; g++) begin
-        data[g] = route_keep_d[ST_ROUTE][g] ? lane_data[g][route_bank_d[ST_ROUTE][e][g]] : '0;
+        data[g] = route_keep_d[ST_ENGINE][g] ? lane_data_r[g][route_bank_d[ST_ENGINE][e][g]] : '0;
       end
       eng_llr[e][0] = data[0];
-      eng_llr[e][1] = route_odd_d[ST_ROUTE] ? data[2] : data[1];
-      eng_llr[e][2] = route_odd_d[ST_ROUTE] ? '0 : data[2];
+      eng_llr[e][1] = route_odd_d[ST_ENGINE] ? data[2] : data[1];
+      eng_llr[e][2] = route_odd_d[ST_ENGINE] ? '0 : data[2];
     end
   end
 

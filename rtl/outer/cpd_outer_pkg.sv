@@ -17,7 +17,9 @@ package cpd_outer_pkg;
   localparam int BF_ADDR_W = $clog2(BF_DEPTH);
   localparam int DEC_IDX_W = $clog2(DEC_WORD_W);
 
-  // Read data reaches the engines this many cycles after its address
+  // Read data reaches cpd_outer, and then the engines, this many cycles after
+  // its address
   localparam int ST_ROUTE = 1 + LLR_RD_LAT;
+  localparam int ST_ENGINE = ST_ROUTE + 1;
 
 endpackage

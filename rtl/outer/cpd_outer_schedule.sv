@@ -43,7 +43,7 @@ module cpd_outer_schedule
   localparam int CYC_W = 10;
 
   // Stage of each step relative to its address cycle
-  localparam int ST_FWD = ST_ROUTE + 2;
+  localparam int ST_FWD = ST_ENGINE + 2;
   localparam int ST_BRD = ST_FWD;
   localparam int ST_BWD = ST_BRD + 2;
   localparam int ST_EXT = ST_BWD + 4;
