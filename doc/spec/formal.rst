@@ -202,11 +202,13 @@ table) would write only entries that no later read needs, and that every
 read finds an entry written since the last read, soft reset or i_rst_n. The
 forward recursion does not read the alpha buffer, so both versions write the
 same data and return the same data on every read, and the mutant is
-equivalent at the ports of cpd_inner. The engine stand-ins are assumed to end
-a phase only after the schedule has stopped, which a_done_after_run at the
-end of cpd_inner checks in every simulation of the real engines.
+equivalent at the ports of cpd_inner. The end of a phase reaches the
+schedule through the register of the LLR route, and it is assumed to reach
+it only after the schedule has stopped and never in the clear cycle, which
+a_done_after_run at the end of cpd_inner_schedule checks in every simulation
+of the real engines.
 
-The two token pipelines are 12 stages long, so the write and the read that
+The two token pipelines are 13 stages long, so the write and the read that
 reach the buffer in one cycle come from one cycle of the schedule. The helper
 invariant a_needed gives the needed entries from those two tokens alone
 (for window s at step j, the entries of window s below j and those of window

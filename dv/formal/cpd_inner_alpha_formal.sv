@@ -49,8 +49,10 @@ module cpd_inner_alpha_formal
   always_comb begin
     if (init_r) assume (!i_rst_n);
     // The engine stand-ins end a phase only after the window schedule has
-    // stopped, which a_done_after_run of cpd_inner checks in simulation
-    assume (!(&u_inner.wr_last) || !u_inner.u_schedule.run_r);
+    // stopped, which a_done_after_run of cpd_inner checks in simulation. The
+    // end reaches the schedule through a register, so it must not reach it
+    // in the clear cycle either.
+    assume (!u_inner.wr_last_r || !(u_inner.u_schedule.run_r || u_inner.u_schedule.clear_r));
   end
 
   // ---------------------------------------------------------------------------

@@ -196,9 +196,10 @@ module cpd_inner_schedule
   a_alpha_clash :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
       !(alpha_wr_en && alpha_rd_en && o_alpha_wr_addr == o_alpha_rd_addr));
-  // Engines end a phase after the schedule stops
+  // Engines end a phase after the schedule stops, never as it starts
   a_done_after_run :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) !i_wr_last || !run_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+      !i_wr_last || !(run_r || clear_r));
 `endif
 
 endmodule
