@@ -144,6 +144,30 @@ uses zero priors.
 A phase ends only when its last write has completed, so the next phase reads
 the values just written.
 
+Registers between units
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The engines of each SISO, the LLR memory and the shared inner buffers are
+spread over the whole decoder. The three paths below would otherwise cross
+it with no register, so each is registered where it leaves one unit or RAM,
+and the schedules allow for the cycle. The registers and the cycles that
+they add to a phase are listed in the following table.
+
+=========================================== ================================= ============
+Path                                        Register                          Added cycles
+=========================================== ================================= ============
+LLR memory read data to the outer engines   after the lane pick in cpd_outer  1 (outer)
+Inner engine requests to the LLR memory     at the output of the inner route  2 (inner)
+Inner window and α buffer data to engines   at the input of every engine      1 (inner)
+=========================================== ================================= ============
+
+The inner route register delays the prior reads by a cycle, which both
+recursion pipelines take up, and the last write of a phase by a cycle, so
+the phase ends a cycle later. The inner buffers are read a cycle ahead of
+their use. The backward pipeline runs two cycles behind the forward
+pipeline, so the α entry of the last step of a window is read one cycle
+after it is written and never in the same cycle.
+
 Inner SISO
 ----------
 

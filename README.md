@@ -132,11 +132,11 @@ Accuracy figures are 10·log10(ns) at nb = 0.05 per slot.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Decoder occupancy, M=16 rate 2/3, 8 iterations | at most 90% | 83.0% | `make test-top-acceptance1` |
-| Last slot to last output bit, M=16 rate 2/3 | at most 10,500 cycles | 9,374 worst, 9,337 mean | `make test-top-acceptance1` |
+| Decoder occupancy, M=16 rate 2/3, 8 iterations | at most 90% | 83.3% | `make test-top-acceptance1` |
+| Last slot to last output bit, M=16 rate 2/3 | at most 10,500 cycles | 9,403 worst, 9,367 mean | `make test-top-acceptance1` |
 | Input stalls, lost or duplicated codewords (40 codewords, backpressure) | none | none | `make test-top-acceptance1` |
-| Inner phase at M = 16, 32, 64, 128 | | 343, 536, 920, 1,560 cycles | `make test-inner` |
-| Outer phase at rate 1/3, 1/2, 2/3 | | 397, 589, 749 cycles | `make test-outer` |
+| Inner phase at M = 16, 32, 64, 128 | | 346, 539, 923, 1,563 cycles | `make test-inner` |
+| Outer phase at rate 1/3, 1/2, 2/3 | | 398, 590, 750 cycles | `make test-outer` |
 | Required ns at FER 1e-2, M=16 rate 2/3 | bit-true within 0.3 dB of float | 3.056 dB against 2.981 dB, gap 0.074 dB | `make fer` |
 | Required ns at FER 1e-2, M=64 rate 1/2 | bit-true within 0.3 dB of float | 1.967 dB against 1.924 dB, gap 0.044 dB | `make fer` |
 | Acquisition within the preamble, ns=2, nb=0.05, ±50 ppm | at least 198 of 200 | 200 of 200 (RTL) | `make acq-acceptance` |
@@ -423,13 +423,25 @@ its specified operating range.
   block (cpd_inner_ext) has no finished layout after one run that was
   still in detailed routing when the previous session ended. The layouts
   of cpd_seq and cpd_chest are of earlier RTL.
-- Paths that cross units without a register are timed only before
-  placement: the LLR read crossbar from cpd_llrmem's output register to the
-  outer engines (48 positions, a lane picked once, then 16:1 an engine),
-  the LLR write and read requests from the inner engines through the route
-  in cpd_inner into cpd_llrmem, and the shared window and alpha RAMs of
-  cpd_inner, whose data fans out to all 16 engines. A register on any of
-  them moves the schedules.
+- Paths between units are timed only before placement, in the joined
+  netlist of `make synth-top`, which has not been rerun since the three
+  paths that crossed the decoder with no register got one each: the LLR
+  read crossbar to the outer engines is registered after the lane pick in
+  cpd_outer, the inner engines' LLR requests at the output of the route in
+  cpd_inner, and the window and alpha RAM data of cpd_inner at the input of
+  every inner engine (Decoder chapter, Registers between units). An inner
+  phase is 3 cycles longer and an outer phase 1 cycle longer for it. The
+  cross-unit slacks under Synthesis are therefore those of the earlier RTL.
+  The changed units were synthesized alone on the new RTL, with the port
+  delays of the SDC standing in for their neighbours.
+  `make synth DESIGN=cpd_outer` meets 3.0 ns with +1,405.7 ps (482,756
+  cells, 75,902 flops), and `make synth DESIGN=cpd_inner_engine SYN_HIER=0
+  SYN_PARAMS="ENGINE 0"` with +1,481.5 ps (59,112 cells, 7,054 flops).
+  cpd_inner with its engines as black boxes (34,322 cells, `make
+  synth-netlist DESIGN=cpd_inner SYN_HIER=0 SYN_BLACKBOXES=cpd_inner_engine`)
+  is not timed alone, so the route into its output register is not timed.
+  Engine variants 1, 2 and 15 and cpd_llrmem, which is unchanged, were not
+  rerun.
 - The real macros' read-during-write behaviour is not known. No mapped RAM
   is read and written on one address in a cycle, which the inner RAMs and
   cpd_dbuf assert, and `test-dec`, `test-cwbuf`, `test-cwbuf-64`,
