@@ -22,7 +22,7 @@ FORMAL_PROOFS  := cwbuf-own:dv/formal/cpd_cwbuf_own.sby \
 formal_names    = $(foreach entry,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(entry))))
 formal_script   = $(patsubst $(1):%,%,$(filter $(1):%,$(FORMAL_PROOFS)))
 
-.PHONY: formal $(addprefix formal-run-,$(formal_names))
+.PHONY: formal
 
 # The proofs run side by side, then the table is printed, and any proof that
 # is not a pass (fail, error, unknown, time-out or not run) fails the target.
@@ -31,17 +31,18 @@ formal:
 	@mkdir -p $(FORMAL_BUILD)
 	@rm -f $(FORMAL_BUILD)/*.result
 	@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) $(addprefix formal-run-,$(formal_names)) || true
-	@printf "%-12s %-22s %-6s %-6s %-8s %6s\n" proof engine mode depth result time
+	@printf "%-16s %-22s %-6s %-6s %-8s %6s\n" proof engine mode depth result time
 	@fail=0; for name in $(formal_names); do \
 	  if [ -f $(FORMAL_BUILD)/$$name.result ]; then cat $(FORMAL_BUILD)/$$name.result; \
-	  else printf "%-12s %-22s %-6s %-6s %-8s\n" $$name - - - "NOT RUN"; fi; \
+	  else printf "%-16s %-22s %-6s %-6s %-8s\n" $$name - - - "NOT RUN"; fi; \
 	  grep -q " PASS " $(FORMAL_BUILD)/$$name.result 2> /dev/null || fail=1; \
 	done; exit $$fail
 
 # -----------------------------------------------------------------------------
 # One proof of the table
 # -----------------------------------------------------------------------------
-$(addprefix formal-run-,$(formal_names)): formal-run-%:
+# A pattern rule, so that proofs added to the table by later fragments run too
+formal-run-%:
 	@script=$(call formal_script,$*); \
 	engine=$$(sed -n '/^\[engines\]/{n;p}' $$script); \
 	mode=$$(sed -n 's/^mode //p' $$script); depth=$$(sed -n 's/^depth //p' $$script); \
@@ -51,7 +52,7 @@ $(addprefix formal-run-,$(formal_names)): formal-run-%:
 	secs=$$(( $$(date +%s) - start )); \
 	result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(FORMAL_BUILD)/$*.log | tail -1); \
 	test -n "$$result" || result=TIMEOUT; \
-	printf "%-12s %-22s %-6s %-6s %-8s %4d s\n" $* "$$engine" "$$mode" "$${depth:--}" \
+	printf "%-16s %-22s %-6s %-6s %-8s %4d s\n" $* "$$engine" "$$mode" "$${depth:--}" \
 	  $$result $$secs > $(FORMAL_BUILD)/$*.result; \
 	test "$$result" = PASS
 

@@ -16,26 +16,6 @@ FPC_FORMAL := fpc-drive:dv/formal/cpd_fpc_drive.sby \
 FORMAL_PROOFS += $(FPC_FORMAL)
 
 # -----------------------------------------------------------------------------
-# One controller proof of the table
-# -----------------------------------------------------------------------------
-# The rule of formal.mk names its targets when that file is read, before this
-# fragment adds to the table, so the controller's proofs get the same recipe
-# here.
-formal-run-fpc-%:
-	@script=$(call formal_script,fpc-$*); \
-	engine=$$(sed -n '/^\[engines\]/{n;p}' $$script); \
-	mode=$$(sed -n 's/^mode //p' $$script); depth=$$(sed -n 's/^depth //p' $$script); \
-	start=$$(date +%s); \
-	TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_BUILD)/fpc-$* $$script \
-	  > $(FORMAL_BUILD)/fpc-$*.log 2>&1; \
-	secs=$$(( $$(date +%s) - start )); \
-	result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(FORMAL_BUILD)/fpc-$*.log | tail -1); \
-	test -n "$$result" || result=TIMEOUT; \
-	printf "%-12s %-22s %-6s %-6s %-8s %4d s\n" fpc-$* "$$engine" "$$mode" "$${depth:--}" \
-	  $$result $$secs > $(FORMAL_BUILD)/fpc-$*.result; \
-	test "$$result" = PASS
-
-# -----------------------------------------------------------------------------
 # Equivalence of a surviving controller mutant
 # -----------------------------------------------------------------------------
 # fpc-equiv-<id> copies the RTL into the build folder, applies row <id> of
