@@ -58,9 +58,10 @@ export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 endif
 
 # Unit fragments append to these
-TESTS        :=
-TESTS_FIRST  :=
-MUTANT_UNITS :=
+TESTS         :=
+TESTS_FIRST   :=
+MUTANT_UNITS  :=
+MUTANT_SHARED :=
 
 -include mk/*.mk
 
@@ -132,7 +133,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 mutants:
 	$(PYTHON) dv/mutants/run.py --table dv/mutants/mutants.tsv \
 	  --build-dir $(BUILD_DIR)/infra/mutants --timeout $(TEST_TIMEOUT) \
-	  $(addprefix --unit ,$(MUTANT_UNITS))
+	  $(addprefix --unit ,$(MUTANT_UNITS)) $(addprefix --share ,$(MUTANT_SHARED))
 
 print-%:
 	@echo $($*)

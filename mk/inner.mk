@@ -42,6 +42,8 @@ $(INNER_STAMP): dv/model/dump_dec_case.py $(wildcard dv/model/cpd_model/*.py) mk
 	done
 	@touch $@
 
+MUTANT_SHARED += $(INNER_BUILD)/cases
+
 $(INNER_BUILD)/tb/cpd_inner_tb: $(INNER_RTL) dv/unit/inner/cpd_inner_tb.sv
 	@mkdir -p $(INNER_BUILD)/tb
 	$(VERILATOR) $(INNER_VFLAGS) --top-module cpd_inner_tb --Mdir $(INNER_BUILD)/tb \

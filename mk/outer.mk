@@ -33,15 +33,24 @@ TESTS += test-outer
 # -----------------------------------------------------------------------------
 # Outer phase, bit exact against the decoder model
 # -----------------------------------------------------------------------------
-# Cases are written afresh, so no file of an older model run is left behind
-outer-cases:
+# The cases are written once for test-outer, test-dec and test-dec-seeds, and
+# again only when the model changes. The folder is cleared first, so no file
+# of an older model run is left behind.
+OUTER_STAMP := $(OUTER_BUILD)/cases/written
+
+$(OUTER_STAMP): dv/model/dump_dec_case.py $(wildcard dv/model/cpd_model/*.py) mk/outer.mk
 	@rm -rf $(OUTER_BUILD)/cases
 	@mkdir -p $(OUTER_BUILD)/cases
 	$(OUTER_DUMP) standard --out $(OUTER_BUILD)/cases --only m16
 	$(OUTER_DUMP) case --out $(OUTER_BUILD)/cases --name m16r12_limit3 --m 16 --rate 1/2 \
 	  --ns 1.6 --nb 0.05 --iterations 3 --early-stop 0
+	@touch $@
 
-test-outer: outer-cases
+MUTANT_SHARED += $(OUTER_BUILD)/cases
+
+outer-cases: $(OUTER_STAMP)
+
+test-outer: $(OUTER_STAMP)
 	@mkdir -p $(OUTER_BUILD)/tb_outer
 	$(VERILATOR) $(OUTER_VFLAGS) $(OUTER_COPT) --top-module tb_outer --Mdir $(OUTER_BUILD)/tb_outer \
 	  $(OUTER_RTL) dv/unit/outer/tb_outer.sv -o tb_outer
@@ -77,7 +86,7 @@ TESTS += test-dec
 
 .PHONY: test-dec
 
-test-dec: outer-cases
+test-dec: $(OUTER_STAMP)
 	$(outer_dec_build)
 	$(SIM_RUN) $(OUTER_BUILD)/tb_dec/tb_dec $(OUTER_DEC_ARGS) \
 	  > $(OUTER_BUILD)/tb_dec.log 2>&1; grep -E "^(INFO|PASS|FAIL|ERROR)" $(OUTER_BUILD)/tb_dec.log
@@ -95,7 +104,7 @@ TESTS += test-dec-seeds
 
 .PHONY: test-dec-seeds
 
-test-dec-seeds: outer-cases
+test-dec-seeds: $(OUTER_STAMP)
 	$(outer_dec_build)
 	@fail=0; for seed in $(OUTER_DEC_SEEDS); do \
 	  SIM_SEED=$$seed $(SIM_RUN) $(OUTER_BUILD)/tb_dec/tb_dec $(OUTER_DEC_ARGS) \

@@ -35,11 +35,18 @@ ROW_MEMORY = 3 << 30
 # -----------------------------------------------------------------------------
 # Copy and mutation
 # -----------------------------------------------------------------------------
-def copy_tree(root, target):
+def copy_tree(root, target, shared=()):
     if os.path.exists(target):
         shutil.rmtree(target)
     shutil.copytree(root, target, symlinks=True,
                     ignore=shutil.ignore_patterns(".git", "build", "__pycache__"))
+    # Model outputs do not depend on the RTL, so a row takes them from the
+    # build folder of the tree as they are. Times are kept, so their make
+    # rules still write them again if the model is newer.
+    for folder in shared:
+        source = os.path.join(root, folder)
+        if os.path.isdir(source):
+            shutil.copytree(source, os.path.join(target, folder), symlinks=True)
 
 
 def find_line(lines, row):
@@ -264,6 +271,8 @@ def main():
     parser.add_argument("--update-kills", action="store_true",
                         help="rewrite the kills file instead of leaving the new one in the "
                              "build folder")
+    parser.add_argument("--share", action="append", default=[],
+                        help="build folder of model outputs that every row copies")
     parser.add_argument("--prune", action="store_true",
                         help="remove rows that do not build or whose line is gone")
     args = parser.parse_args()
@@ -311,7 +320,7 @@ def main():
     def run_row(row):
         tree = os.path.join(build, f"m{row['id']}", "tree")
         log_path = os.path.join(build, f"m{row['id']}", "test.log")
-        copy_tree(root, tree)
+        copy_tree(root, tree, args.share)
         number, status = apply(tree, row)
         start = time.monotonic()
         failed, cpu = None, 0.0
