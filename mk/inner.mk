@@ -68,7 +68,11 @@ test-inner: $(INNER_STAMP) $(INNER_BUILD)/tb/cpd_inner_tb
 # -----------------------------------------------------------------------------
 # The MAX_M = 64 build, with the RAMs mapped onto the PDK macro models
 # -----------------------------------------------------------------------------
-INNER_CASES_64 := m16_easy m64_hard
+# Built without coverage counters, which double the build. MAX_M changes only
+# sizes in the inner decoder, whose lines test-inner counts, and the macro
+# branch of the RAM wrapper is counted by test-ram-macros.
+INNER_CASES_64  := m16_easy m64_hard
+INNER_VFLAGS_64 := $(filter-out $(SIM_COVFLAGS),$(INNER_VFLAGS))
 
 TESTS += test-inner-max64
 
@@ -76,7 +80,7 @@ TESTS += test-inner-max64
 
 $(INNER_BUILD)/tb64/cpd_inner_tb: $(INNER_RTL) dv/unit/inner/cpd_inner_tb.sv $(wildcard dv/models/*.sv)
 	@mkdir -p $(INNER_BUILD)/tb64
-	$(VERILATOR) $(INNER_VFLAGS) -GMAX_M=64 +define+CPD_RAM_MACROS --top-module cpd_inner_tb \
+	$(VERILATOR) $(INNER_VFLAGS_64) -GMAX_M=64 +define+CPD_RAM_MACROS --top-module cpd_inner_tb \
 	  --Mdir $(INNER_BUILD)/tb64 -f dv/models/cpd_fakeram.f $(INNER_RTL) \
 	  dv/unit/inner/cpd_inner_tb.sv -o cpd_inner_tb
 
