@@ -47,10 +47,12 @@ SIM_ENV       = SIM_NAME=$@ SIM_COV_DIR=$(COV_DATA)
 # -----------------------------------------------------------------------------
 # Compiler cache
 # -----------------------------------------------------------------------------
-# Every Verilator build compiles the same run-time library, and a mutant
-# rebuilds a bench whose C++ has mostly not changed, so objects are cached in
-# the build folder where ccache is installed. The cache folder is passed on to
-# the make runs of the mutant trees.
+# Every Verilator build compiles the same run-time library, so objects are
+# cached in the build folder where ccache is installed. The cache folder is
+# passed on to the make runs of the mutant trees. A mutant changes most of the
+# C++ files of its bench, because Verilator inlines the mutated module into
+# its parents, so a mutant row takes little more than the library from the
+# cache.
 CCACHE := $(shell command -v ccache 2> /dev/null)
 ifneq ($(CCACHE),)
 export OBJCACHE   ?= $(CCACHE)
@@ -65,7 +67,7 @@ MUTANT_SHARED :=
 
 -include mk/*.mk
 
-.PHONY: help lint test elab coverage mutants fer $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: help lint test elab coverage mutants fer regress $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 # -----------------------------------------------------------------------------
 # Help
@@ -77,6 +79,7 @@ help:
 	@echo "make coverage     line, branch and cover-point figures of the last test run"
 	@echo "make mutants      mutants of the units in MUTANT_UNITS"
 	@echo "make fer          frame error rate, bit-true against floating point (long)"
+	@echo "make regress      full acceptance sets and random seeds of which CI runs a part (long)"
 	@echo "make top-macros   one top-level scenario on the RAM macro mapping (long)"
 	@echo "make equiv        MODULE=name BASE=commit [PARAMS=\"P=V ...\"], Yosys equivalence"
 	@echo "Builds: $(BUILDS)"
@@ -141,3 +144,23 @@ print-%:
 fer:
 	@mkdir -p $(BUILD_DIR)/fer
 	$(PYTHON) dv/model/fer.py --out $(BUILD_DIR)/fer
+
+# -----------------------------------------------------------------------------
+# Release regression
+# -----------------------------------------------------------------------------
+# The full sets of which CI runs fixed subsets. Every part runs even if an
+# earlier one fails, and the target fails if any part failed.
+REGRESS_PARTS := acq-acceptance track-acceptance top-random-1 top-random-2 top-random-3
+
+.PHONY: $(addprefix regress-,$(REGRESS_PARTS))
+
+regress:
+	@fail=0; for part in $(REGRESS_PARTS); do \
+	  $(MAKE) --no-print-directory regress-$$part || { echo "regress: $$part failed"; fail=1; }; \
+	done; exit $$fail
+
+regress-acq-acceptance regress-track-acceptance: regress-%:
+	$(MAKE) --no-print-directory $*
+
+$(addprefix regress-top-random-,1 2 3): regress-top-random-%:
+	$(MAKE) --no-print-directory top-random RAND_DRAW=$* RAND_JOBS=$(or $(TEST_JOBS),1)
