@@ -96,34 +96,90 @@ random read-during-write),
 instead: `test-acq-accept-subset` (seeds 1 to 8 of both sets), eight
 `test-acq-pay_*` and `test-acq-trunc_*` cases of the watch set,
 `test-track-accept-subset` and `test-track-accept-m128`. No test moved out
-of CI.
+of CI. `make regress` runs the full sets of which CI runs these parts
+(`acq-acceptance`, `track-acceptance` and `top-random` for each of the three
+draws), and the release runs it.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
 yices and bitwuzla, ccache, Python 3 with NumPy and SciPy, Icarus Verilog for the netlist checks,
 and the OpenROAD flow scripts for synthesis and layout.
 
-The last full `.ci/run` ran on the final state of the code, before the
-last documentation edits, on an 8-core machine shared with two layouts and,
-for its first 20 minutes, the netlist checks. Every step passed, and the
-run took 2,608 s: lint 71 s, test 1,994 s (185 passed, 0 failed, 7 jobs,
-11,645 s of CPU time), coverage 6 s, elab 85 s, formal 37 s and mutants
-404 s (28 killed, row 7 proved equivalent, rows 21 and 23 waived). The aim
-of about 30 minutes on 8 cores is therefore not shown on this machine.
+### CI time
 
-A run limited to 2 cores (taskset) on the same shared machine, on an
-earlier state of this release without the decision buffer, early-end and
-second random draw changes, passed lint, test (9,218 s with 2 jobs,
-13,815 s of CPU time, every test passed), coverage, elab and formal, and
-had run 4 of its 31 mutant rows after 174 minutes, past the 120-minute
-limit, so the 2-core time is a miss. It was not measured on an idle
-machine. The steps were made cheaper in this release:
-each mutant row runs first the target that killed it in the last run
-(`dv/mutants/kills.txt`, rewritten by `run.py --update-kills`), unit
-benches stop at the first failing case in mutant runs and build without
-optimization where that is cheaper, a row with an equivalence proof runs
-the proof first and its tests only if the proof fails, and NumPy runs on one
-thread a test. The mutant step fell from about 3,700 to about 2,600 s of
-CPU time. No test moved out of CI.
+CI must finish within 120 minutes on any machine of the project, which may
+have 2 cores. The aim is 90 minutes on 2 cores and about 30 minutes on 8.
+Nearly all of the run is CPU time of the test and mutant steps, so the
+figures below are CPU seconds (user and system).
+
+The largest items were measured one at a time for this release, on the
+shared 8-core machine at a load average of 5 to 19 from other work. They are
+listed below.
+
+| Item | CPU time | Measured with |
+|---|---|---|
+| One top-level simulator, default build (103 MB of C++) | 723 s | `make build/top/sim_default/cpd_tb_top SIM_JOBS=2` |
+| Top-level run of `m16-forced` (44,800 cycles), and its model | 51 s, 7 s | `test-top-m16-forced` steps, one at a time |
+| Inner decoder bench without coverage counters | 240 s | `make build/inner/tb/cpd_inner_tb SIM_COVFLAGS=` |
+| One inner decoder case, `m16_easy` and `m128_easy` | 4 s, 14 s | `dv/bin/simrun` on that bench |
+| Cases of the outer and inner benches from the model | 10 s, 17 s | `make outer-cases`, `make build/inner/cases/written` |
+| Mutant rows 25 (cpd_inner_ext), 12 (cpd_seq) and 14 (cpd_ctl_regs) | 241 s, 71 s, 47 s | `dv/mutants/run.py --id` |
+
+The top-level simulator evaluates about 880 cycles a CPU-second, and a
+profile of the `m16-forced` run spends nearly all of it in the clocked logic
+of the design, so a scenario costs in proportion to its cycles. In the last
+full run on 8 cores (`dv/test_times.txt`), the test step took 12,975 s:
+3,983 s in the three top-level targets that also build the simulators
+(`acceptance1`, `maxm64-modes` and `noacq-forced`), 5,814 s in the other 73
+top-level targets and 3,178 s in the 98 unit and model targets. The
+`test-inner` and `test-inner-max64` targets took 698 s and 525 s, most of
+it in their builds with coverage counters on all 16 engines.
+
+The following changes were made to cut the CPU time:
+
+- The outer-phase cases are written once and again only when the model
+  changes, instead of by each of `test-outer`, `test-dec` and
+  `test-dec-seeds`.
+- The MAX_M=64 inner bench is built without coverage counters. MAX_M
+  changes only sizes in the inner decoder, whose lines `test-inner` counts.
+- A mutant row copies the model cases of the build folder instead of
+  writing them again.
+
+The following were tried or considered and left as they were:
+
+- No top-level scenario is shortened. `acceptance1` keeps its two
+  20-codeword bursts, the `lastbeat-m16-live` pair needs its 25 codewords
+  to meet the fold epoch, and the length of the `acq-long` scenarios is
+  what they test. `mode-change-128-16` and `-64-16` check three M=16
+  codewords against the transient latency bounds and two against the steady
+  bound. One of the two could go, which would save about 12 s each.
+- Keeping the engine submodules out of inlining (Verilator `no_inline`)
+  built the inner bench only 4% cheaper, because Verilator still emits the
+  code of each instance separately. The top-level simulator built that way
+  ran `m16-forced` in the same time.
+- A mutant row takes little more than the run-time library from the
+  compiler cache, because the mutated module is inlined into its parents
+  and changes most C++ files of the bench (3 of 10 compiles hit in row 25).
+
+A `.ci/run` of this release limited to 2 cores (`taskset -c 0,1`) was
+started on the shared machine at a load average of 17.9 from other work,
+which fell to about 11 during the run. Lint passed. After 80 minutes its
+test step had passed 97 of the 185 targets, none had failed, and they had
+taken 9,225 s of CPU time. The run was still going when these figures
+were taken. In that run the three targets that build the top-level
+simulators took 1,243 s (`acceptance1`), 909 s (`maxm64-modes`) and 784 s
+(`noacq-forced`), and `test-inner-max64` took 257 s. Of the other 88
+targets, 77 took 2,582 s in the previous run, and 11 are newer than it (the
+`lastbeat` and `acq-header-maxm-128` scenarios, of 1 to 25 codewords). The
+test step alone therefore needs over 12,000 s of CPU time, which is over 100
+minutes on 2 cores, and the changes above save about 400 s of it. With the
+mutant step, a whole run stays near or over the 120-minute limit on 2 cores
+and well over the 90-minute aim. A whole run was neither measured on an
+idle 2-core machine nor repeated on 8 cores for this release.
+
+The last full run on 8 cores, before these changes, ran on the same shared
+machine with two layouts and took 2,608 s: lint 71 s, test 1,994 s (185
+passed, 7 jobs, 11,645 s of CPU time), coverage 6 s, elab 85 s, formal 37 s
+and mutants 404 s.
 
 ## Measured results
 
