@@ -222,9 +222,11 @@ which the time base reads u + 2. The window u + 2 then begins between slots
 begins in it or later, as the Acquisition preset section of the timing
 chapter requires. After the frame pulse the unit waits for the payload.
 
-The frame pulse does not restart the loop of cpd_track. Its integral, the
-error average A, the locked count and the gain stage run on from the
-preset, so the frame pulse by itself does not change o_lock.
+The frame pulse does not restart the loop of cpd_track. Its integral and
+the error average A run on from the preset, so the frame pulse by itself
+does not change o_lock. The locked count and the gain stage restart at
+header symbol 0, as the Gain schedule section of the Slot Assignment and
+Tracking chapter gives.
 
 Sync miss
 ^^^^^^^^^

@@ -303,10 +303,14 @@ fit of phase and rate (a phase gain of about 4/n and a rate gain of about
 A count n of locked symbols is kept. It is set to 0 at a start, and after
 each update it is incremented (saturating at 65,535) when the error average
 A below is at most i_lock_thr. The schedule has a stage, which is Forced
-after a forced start and Preset after an acquisition preset. The first
-Payload symbol of a mode with M above 16 sets n to 0 and the stage to
-Payload before its own update, because the rate error then moves the phase
-M/16 times as far per symbol.
+after a forced start and Preset after an acquisition preset. Two symbols
+set n to 0 and change the stage before their own update:
+
+* Header symbol 0 after an acquisition preset sets the stage to Forced, so
+  that the header and the payload follow the schedule of a forced start.
+* The first Payload symbol of a mode with M above 16 sets the stage to
+  Payload, because the rate error then moves the phase M/16 times as far
+  per symbol.
 
 For a symbol with length shift s (s = log2(M/16) for a Payload symbol, 0
 otherwise), with g the index of the highest set bit of n (0 for n ≤ 1) and
@@ -336,8 +340,18 @@ shifts of the Preset stage allow for a preset rate error of up to 62 ppm.
 The Forced stage takes the same integral shift, because a weaker integral
 term leaves a programmed rate error of a few ppm in the loop while the
 schedule narrows, and the phase then carries it as an offset for thousands
-of symbols. With
-the defaults the loop reaches KP = 9 after 2,048 locked symbols.
+of symbols. With the defaults the loop reaches KP = 9 after 2,048 locked
+symbols.
+
+The Sync symbols do not count towards the narrower shifts. Their error
+rests on the pulse sum alone, scaled by 4, so for the same slope it has
+about five times the variance of a Header or Payload error, and at the
+widest shifts the loop leaves the Sync field with larger phase and rate
+offsets. A count that included the Sync symbols would narrow the shifts
+180 to 350 symbols into the header, before those offsets are removed, and
+the narrower shifts then take thousands of symbols to remove them. The
+restart gives the header and the payload the shifts of the Forced stage,
+with the integral shift at 5 for the first 512 locked symbols.
 
 Gains and thresholds
 ^^^^^^^^^^^^^^^^^^^^
