@@ -297,6 +297,8 @@ module cpd_track_loop
   endfunction
 
   gear_stage_e                     gear_stage_r;
+  logic                            frame_restart;
+  logic                            payload_restart;
   logic                            gear_restart;
   gear_stage_e                     gear_stage;
   logic         [      GEAR_W-1:0] gear_count_r;
@@ -314,11 +316,17 @@ module cpd_track_loop
   logic         [  LOCK_AVG_W-1:0] lock_avg_nxt;
   logic                            lock_now;
 
+  // Header symbol 0 after a preset restarts the count in the Forced stage.
+  // Sync errors are far noisier, and gains narrowed on their count would
+  // keep the phase and rate offsets that they left in the loop.
+  assign frame_restart = sym_loop && (end_field_r == FIELD_HEADER) && (gear_stage_r == GEAR_PRESET);
+
   // The first payload symbol restarts the count when it is longer than a
   // frame symbol, because the rate error then shows up to 8 times larger.
-  assign gear_restart = sym_loop && sym_payload && (i_payload_shift != '0)
-                        && (gear_stage_r != GEAR_PAYLOAD);
-  assign gear_stage = gear_restart ? GEAR_PAYLOAD : gear_stage_r;
+  assign payload_restart = sym_loop && sym_payload && (i_payload_shift != '0)
+                           && (gear_stage_r != GEAR_PAYLOAD);
+  assign gear_restart = frame_restart || payload_restart;
+  assign gear_stage = payload_restart ? GEAR_PAYLOAD : frame_restart ? GEAR_FORCED : gear_stage_r;
   assign gear_index = gear_restart ? '0 : top_bit(gear_count_r);
   assign len_shift = sym_payload ? i_payload_shift : '0;
   assign gear_limits = gear_limits_of(gear_stage);
@@ -367,7 +375,7 @@ module cpd_track_loop
         ki_eff_r <= KI_SHIFT_W'(ki_gear);
       end
       if (gear_restart) begin
-        gear_stage_r <= GEAR_PAYLOAD;
+        gear_stage_r <= gear_stage;
         gear_count_r <= '0;
       end else if (err_valid_r && lock_now && !(&gear_count_r)) begin
         gear_count_r <= gear_count_r + 1'b1;

@@ -341,6 +341,8 @@ class FrameRunner:
                 frame.symbols.append(completed)
             if completed.field in (FIELD_SYNC, FIELD_HEADER, FIELD_PAYLOAD):
                 length_shift = completed.length_shift()
+                if completed.field == FIELD_HEADER and stage == STAGE_PRESET:
+                    locked_count, stage = 0, STAGE_FORCED
                 if completed.index == frame.payload_from and length_shift > 0:
                     locked_count, stage = 0, STAGE_PAYLOAD
                 kp, ki = loop_shifts(cfg, stage, locked_count, length_shift)

@@ -143,6 +143,9 @@ class Frame:
     def gains(self, field):
         """Proportional and integral shifts of the symbol's update."""
         shift = 0
+        if field == FIELD_HEADER and self.gear_stage == "preset":
+            self.gear_stage = "forced"
+            self.gear_count = 0
         if field == FIELD_PAYLOAD:
             shift = (self.mode_m // FRAME_M).bit_length() - 1
             if shift > 0 and self.gear_stage != "payload":
