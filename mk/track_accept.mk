@@ -2,14 +2,16 @@
 # track_accept.mk : tracking accuracy, RTL against the generator's slot clock
 # =============================================================================
 
-TRA_BUILD  := $(BUILD_DIR)/track_accept
-TRA_SEEDS  ?= 20
-TRA_JOBS   ?= 3
-TRA_BIN    := $(TRA_BUILD)/obj/tb_track_accept
-TRA_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-              -CFLAGS -O1 -j 2 --top-module tb_track_accept $(SIM_VFLAGS)
-TRA_SRC    := $(shell cat rtl/acq/acq.f rtl/ingest/ingest.f rtl/track/track.f | grep -v '^//') \
-              dv/unit/track_accept/tb_track_accept.sv dv/unit/track_accept/track_accept.f
+TRA_BUILD      := $(BUILD_DIR)/track_accept
+TRA_SEEDS      ?= 20
+TRA_MORE       ?= shortacq16 shortacq128
+TRA_MORE_SEEDS ?= 100
+TRA_JOBS       ?= 2
+TRA_BIN        := $(TRA_BUILD)/obj/tb_track_accept
+TRA_VFLAGS     := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+                  -CFLAGS -O1 -j 2 --top-module tb_track_accept $(SIM_VFLAGS)
+TRA_SRC        := $(shell cat rtl/acq/acq.f rtl/ingest/ingest.f rtl/track/track.f | grep -v '^//') \
+                  dv/unit/track_accept/tb_track_accept.sv dv/unit/track_accept/track_accept.f
 
 TESTS += test-track-accept-subset test-track-accept-m128
 
@@ -23,7 +25,8 @@ $(TRA_BIN): $(TRA_SRC)
 # CI runs short bursts at M=16 and M=128 at one seed. track-acceptance runs
 # every case, the long bursts, forced and through acquisition, the stress
 # cases, the reset gains and the short bursts, at TRA_SEEDS seeds each, and
-# reports the worst seed of each case.
+# the cases of TRA_MORE at TRA_MORE_SEEDS. It reports the worst seed of each
+# case, with the stress cases in a table of their own.
 test-track-accept-subset: $(TRA_BIN)
 	SIM_BIN=$(TRA_BIN) $(SIM_ENV) $(PYTHON) dv/unit/track_accept/track_accept.py --sim dv/bin/simrun \
 	  --out $(TRA_BUILD)/subset --subset
@@ -34,4 +37,5 @@ test-track-accept-m128: $(TRA_BIN)
 
 track-acceptance: $(TRA_BIN)
 	SIM_BIN=$(TRA_BIN) $(SIM_ENV) $(PYTHON) dv/unit/track_accept/track_accept.py --sim dv/bin/simrun \
-	  --out $(TRA_BUILD)/accept --seeds $(TRA_SEEDS) --jobs $(TRA_JOBS)
+	  --out $(TRA_BUILD)/accept --seeds $(TRA_SEEDS) --more-cases $(TRA_MORE) \
+	  --more-seeds $(TRA_MORE_SEEDS) --jobs $(TRA_JOBS)

@@ -73,20 +73,21 @@ class Case:
 # of times the 1 ppm/s of the requirement, to show that the loop follows.
 # The wide cases never write the shifts.
 CASES = {
-    "ft16":       Case(0, True, 30.0, 1.0, 8.0, 8000),
-    "ft128":      Case(3, True, -40.0, 1.0, -8.0, 4000),
-    "acq16":      Case(0, False, 45.0, 1.0, 0.0, 8000),
-    "acq128":     Case(3, False, -45.0, 1.0, 0.0, 4000),
-    "stress16":   Case(0, True, -20.0, 1.0e4, 0.0, 8000, True),
-    "stress128":  Case(3, False, 20.0, 2.0e3, 0.0, 4000, True),
-    "wide16":     Case(0, True, 30.0, 1.0, 8.0, 8000, False, LOOP_KP, LOOP_KI),
-    "wide128":    Case(3, True, -40.0, 1.0, -8.0, 4000, False, LOOP_KP, LOOP_KI),
-    "short16":    Case(0, True, 30.0, 1.0, 8.0, 4000),
-    "short128":   Case(3, True, -40.0, 1.0, -8.0, 3000),
-    "shortacq16": Case(0, False, -45.0, 1.0, 0.0, 4000),
+    "ft16":        Case(0, True, 30.0, 1.0, 8.0, 8000),
+    "ft128":       Case(3, True, -40.0, 1.0, -8.0, 4000),
+    "acq16":       Case(0, False, 45.0, 1.0, 0.0, 8000),
+    "acq128":      Case(3, False, -45.0, 1.0, 0.0, 4000),
+    "stress16":    Case(0, True, -20.0, 1.0e4, 0.0, 8000, True),
+    "stress128":   Case(3, False, 20.0, 2.0e3, 0.0, 4000, True),
+    "wide16":      Case(0, True, 30.0, 1.0, 8.0, 8000, False, LOOP_KP, LOOP_KI),
+    "wide128":     Case(3, True, -40.0, 1.0, -8.0, 4000, False, LOOP_KP, LOOP_KI),
+    "short16":     Case(0, True, 30.0, 1.0, 8.0, 4000),
+    "short128":    Case(3, True, -40.0, 1.0, -8.0, 3000),
+    "shortacq16":  Case(0, False, -45.0, 1.0, 0.0, 4000),
+    "shortacq128": Case(3, False, 45.0, 1.0, 0.0, 3000),
 }
 ACCEPTANCE = ["ft16", "ft128", "acq16", "acq128", "stress16", "stress128", "wide16", "wide128",
-              "short16", "short128", "shortacq16"]
+              "short16", "short128", "shortacq16", "shortacq128"]
 SUBSET     = ["short16", "shortacq16"]
 
 
@@ -222,7 +223,8 @@ def measure(name, case, stream, burst, forced, log, marks):
               f"{span.size} symbols measured ({payload.size} payload) from {since_lock} "
               f"after lock, rms {rms:.4f} slot, "
               f"mean {mean:+.4f}, peak {peak:.3f}, o_lock {100 * lock_share:.1f}%")
-    if rms > RMS_TARGET:
+    # The stress drifts lie outside the target, so their error is only reported
+    if rms > RMS_TARGET and not case.stress:
         errors.append(f"rms {rms:.4f} slot above {RMS_TARGET}")
     return report, errors, rms
 
@@ -284,6 +286,8 @@ def loop_updates(case, symbols):
         if field not in (FIELD_SYNC, FIELD_HEADER, FIELD_PAYLOAD):
             continue
         shift = case.m_code if field == FIELD_PAYLOAD else 0
+        if field == FIELD_HEADER and stage == "preset":
+            stage, locked = "forced", 0
         if shift and stage != "payload":
             stage, locked = "payload", 0
         offset, kp_wide, ki_wide = GEAR_STAGES[stage]
@@ -403,6 +407,18 @@ def run_one(name, sim, out, seed):
     return outcome[0], outcome[1] + loop_errors, outcome[2]
 
 
+def summary(title, names, runs, results):
+    """Mean, worst seed and misses of each case."""
+    print(title)
+    print(f"  {'Case':12s} {'Seeds':>5s} {'Mean':>7s} {'Worst':>7s} {'Seed':>5s} {'Above':>5s}")
+    for name in names:
+        rows = [(result[2], seed) for (case, seed), result in zip(runs, results) if case == name]
+        values = [rms for rms, _ in rows]
+        worst, seed = max(rows)
+        above = sum(rms > RMS_TARGET for rms in values)
+        print(f"  {name:12s} {len(rows):5d} {np.mean(values):7.4f} {worst:7.4f} {seed:5d} {above:5d}")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim", required=True)
@@ -411,30 +427,36 @@ def main():
     parser.add_argument("--subset", action="store_true")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--seeds", type=int, default=1, help="seeds from --seed on")
+    parser.add_argument("--more-cases", nargs="*", default=[], help="cases run at --more-seeds")
+    parser.add_argument("--more-seeds", type=int, default=0, help="seeds from --seed on")
     parser.add_argument("--jobs", type=int, default=1)
     args = parser.parse_args()
 
     names = SUBSET if args.subset else args.cases
-    seeds = list(range(args.seed, args.seed + args.seeds))
-    runs = [(name, seed) for name in names for seed in seeds]
+    names = names + [name for name in args.more_cases if name not in names]
+    runs = []
+    for name in names:
+        count = max(args.seeds, args.more_seeds) if name in args.more_cases else args.seeds
+        runs += [(name, seed) for seed in range(args.seed, args.seed + count)]
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda run: run_one(run[0], args.sim, args.out, run[1]), runs))
 
     failed = 0
-    worst = {}
     for (name, seed), (report, errors, rms) in zip(runs, results):
         print(f"seed {seed} {report}")
         for error in errors:
             print(f"  ERROR: {error}")
         failed += bool(errors)
-        if name not in worst or rms > worst[name][0]:
-            worst[name] = (rms, seed)
-    if len(seeds) > 1:
-        print(f"Worst seed of {len(seeds)} per case (seeds {seeds[0]} to {seeds[-1]}):")
-        for name in names:
-            rms, seed = worst[name]
-            print(f"  {name:11s} rms {rms:.4f} slot at seed {seed}")
-    print(f"{len(runs) - failed} of {len(runs)} runs within {RMS_TARGET} slot rms")
+    if len(runs) > len(names):
+        target = [name for name in names if not CASES[name].stress]
+        stress = [name for name in names if CASES[name].stress]
+        if target:
+            summary(f"Target runs at 1 ppm/s, rms in slots against {RMS_TARGET}:", target, runs,
+                    results)
+        if stress:
+            summary("Stress runs outside the target's drift, rms in slots:", stress, runs, results)
+    print(f"{len(runs) - failed} of {len(runs)} runs passed (no slip, loop check, and "
+          f"{RMS_TARGET} slot rms at most in the target runs)")
     return 1 if failed else 0
 
 
