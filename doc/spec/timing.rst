@@ -416,62 +416,73 @@ The RMS error is taken over every symbol from the 2,000th symbol after the
 frame start to the end of the burst. In these runs o_lock is first set
 within 69 symbols of the frame start, so the measurement begins 1,931 to
 2,000 symbols after the lock indication. The target is an RMS error of at
-most 0.03 slot, with no slip, at each of 20 seeds per case. The short cases
-are the forced bursts of make test (4,000 symbols at M=16, 3,000 at M=128)
-and a short burst through acquisition at M=16. make test runs seed 1 of the
-three short cases.
+most 0.03 slot, with no slip, at every seed of every case at 1 ppm/s. Each
+case runs 20 seeds, and the short bursts through acquisition run 100. The
+short cases are the forced bursts of make test (4,000 symbols at M=16,
+3,000 at M=128) and bursts of the same lengths through acquisition. make
+test runs seed 1 of the short forced cases and of the short burst through
+acquisition at M=16.
 
-The worst seed of each case is given in the following table, with the mean
-RMS error over the 20 seeds. No run slipped.
+The worst seed of each case at 1 ppm/s is given in the following table,
+with the mean RMS error over its seeds. No run slipped.
 
-============= ==== ================= =========== ====== ======= ==== =======
-Case          M    Timing            Drift       Mean   Worst   Seed Misses
-============= ==== ================= =========== ====== ======= ==== =======
-Forced        16   +30 ppm, 8 ppm    1 ppm/s     0.008  0.014   18   0
-Forced        128  −40 ppm, −8 ppm   1 ppm/s     0.009  0.018   12   0
-Acquisition   16   +45 ppm           1 ppm/s     0.008  0.014   3    0
-Acquisition   128  −45 ppm           1 ppm/s     0.010  0.029   17   0
-Stress        16   −20 ppm           10⁴ ppm/s   0.009  0.013   14   0
-Stress        128  +20 ppm, acq.     2·10³ ppm/s 0.016  0.041   6    1
-No gain write 16   +30 ppm, 8 ppm    1 ppm/s     0.008  0.014   14   0
-No gain write 128  −40 ppm, −8 ppm   1 ppm/s     0.010  0.017   17   0
-Short forced  16   +30 ppm, 8 ppm    1 ppm/s     0.008  0.014   17   0
-Short forced  128  −40 ppm, −8 ppm   1 ppm/s     0.009  0.019   19   0
-Short acq.    16   −45 ppm           1 ppm/s     0.009  0.039   4    1
-============= ==== ================= =========== ====== ======= ==== =======
+============= ==== ================= ===== ====== ======= ==== =======
+Case          M    Timing            Seeds Mean   Worst   Seed Misses
+============= ==== ================= ===== ====== ======= ==== =======
+Forced        16   +30 ppm, 8 ppm    20    0.008  0.014   18   0
+Forced        128  −40 ppm, −8 ppm   20    0.009  0.018   12   0
+Acquisition   16   +45 ppm           20    0.009  0.011   15   0
+Acquisition   128  −45 ppm           20    0.010  0.029   17   0
+No gain write 16   +30 ppm, 8 ppm    20    0.008  0.014   14   0
+No gain write 128  −40 ppm, −8 ppm   20    0.010  0.017   17   0
+Short forced  16   +30 ppm, 8 ppm    20    0.008  0.014   17   0
+Short forced  128  −40 ppm, −8 ppm   20    0.009  0.019   19   0
+Short acq.    16   −45 ppm           100   0.009  0.023   42   0
+Short acq.    128  +45 ppm           100   0.010  0.032   19   1
+============= ==== ================= ===== ====== ======= ==== =======
 
 The second figure of a forced case is the error of the programmed rate.
 Misses counts the seeds above 0.03 slot.
 
+The stress cases run at thousands of times the drift of the target, to
+show that the loop follows, and are not judged against it. They must not
+slip and must pass the loop check. Their figures are given in the following
+table.
+
+====== ==== ================= =========== ===== ====== ======= ==== ==========
+Case   M    Timing            Drift       Seeds Mean   Worst   Seed Above 0.03
+====== ==== ================= =========== ===== ====== ======= ==== ==========
+Stress 16   −20 ppm, forced   10⁴ ppm/s   20    0.009  0.013   14   0
+Stress 128  +20 ppm, acq.     2·10³ ppm/s 20    0.016  0.041   6    1
+====== ==== ================= =========== ===== ====== ======= ==== ==========
+
+At the default shifts the integral gain at M=128 leaves a lag of about
+0.027 slot at 2·10³ ppm/s, estimated from the drift and the slope of e.
+
+Every run passes the loop check above.
+
 Limitations
 ^^^^^^^^^^^
 
-The target is not met in two of the 220 runs. Both misses come from the
-loop as specified.
+The target is missed in one of the 400 runs at 1 ppm/s. Seed 19 of the
+short burst through acquisition at M=128 gives 0.0316 slot, with a mean
+error of +0.031 slot over the measured span. At M=128 a rate error moves
+the phase eight times as far per symbol as at M=16, while the error of
+about half of the Payload symbols is zero, because the background in 128
+data slots ties the pulse count. The wide Payload stage can leave the
+frequency term a few ppm off the rate. At seed 19 the narrower shifts then
+hold the phase near −0.1 slot for about 600 symbols while the integral term
+removes that rate error, and the final shifts carry the offset that remains
+through the measured span.
 
-The stress case at M=128 runs at 2,000 times the drift of the target. At
-the default shifts its integral gain leaves a lag of about 0.027 slot,
-estimated from the drift and the slope of e.
-
-At seed 4 of the short case through acquisition the preset is close (0.02
-slot, with a rate error of 20 ppm), but the first Sync symbols happen to
-carry early photons. Over the first 80 Sync symbols e averages −15,
-although the NCO is then 0.09 slot ahead on average, which gives about +19
-in the mean. The widest shifts of the Preset stage (kp = 6 and ki = 5) hold
-until n reaches 512, which is about 560 updates after the preset. At those
-shifts the loop follows the noise to 0.13 slot within 80 symbols and is
-still 0.08 slot off when the schedule narrows. The integral term then turns
-that offset into a rate error of about 5 ppm by symbol 1,000. Against that
-rate error the proportional term at the narrower shifts holds a lag of
-about 0.04 slot, and the integral term at KI = 11 removes it only over
-thousands of symbols. The measured span therefore has a mean error of
-−0.038 slot and an RMS error of 0.039 slot.
-
-Both runs pass the loop check above. In addition, the error, shifts, loop
-terms and lock average of every loop update were read from the RTL and
-compared with the bit-true model and with the equations of this chapter.
-They agree over all 4,490 updates at seed 4 of the short case and all
-4,328 updates at seed 6 of the stress case.
+Before header symbol 0 restarted the schedule, seed 4 of the short burst
+through acquisition at M=16 gave 0.039 slot, and seed 44 of the short burst
+through acquisition at M=128 slipped by one slot about every 340 symbols,
+because the Sync and header symbols had left the frequency term about
+9 ppm off the rate when the payload began. The restart removed that slip,
+but it leaves the frequency term at the start of the payload about as far
+off as before, so the margin against a slip at M=128 through acquisition is
+known only from these 100 seeds.
 
 Unit signals
 ------------
