@@ -464,7 +464,7 @@ Every run passes the loop check above.
 Limitations
 ^^^^^^^^^^^
 
-The target is missed in one of the 400 runs at 1 ppm/s. Seed 19 of the
+The target is missed in one of the 360 runs at 1 ppm/s. Seed 19 of the
 short burst through acquisition at M=128 gives 0.0316 slot, with a mean
 error of +0.031 slot over the measured span. At M=128 a rate error moves
 the phase eight times as far per symbol as at M=16, while the error of

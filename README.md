@@ -42,7 +42,7 @@ ports and registers in `doc/interface.rst` and the review findings in
 This is release 1.0. It has every feature listed above, and the figures of
 the specification are given under Measured results with the make target
 that gave each. The misses are listed with their best figures under Known
-issues: the tracking error in 2 of 220 runs, hold at the fast corner of the
+issues: the tracking error in 1 of 360 runs, hold at the fast corner of the
 count-buffer bank, the unfinished layout of the inner extrinsic block, the
 top-level test of the synthesized netlist, which has not passed, and the
 CI time on 2 cores. No known issue is a data corruption or a hang of the
@@ -82,7 +82,9 @@ fail CI.
 
 Targets outside CI: `make fer` (accuracy, about 30 minutes),
 `make acq-acceptance` (all 200 bursts, 200 background-only runs and the
-80-case watch set), `make track-acceptance` (11 cases at 20 seeds each),
+80-case watch set), `make track-acceptance` (12 cases at 20 seeds each, the
+short bursts through acquisition at M=16 and M=128 at 100; `TRA_SEEDS`,
+`TRA_MORE` and `TRA_MORE_SEEDS` set them),
 `make top-macros` (a top-level scenario on the RAM macro mapping),
 `make top-random` (constrained-random top-level scenarios from a list of
 seeds and one of three draws, eight of which run in CI as `test-top-rand-*`,
@@ -142,13 +144,25 @@ Accuracy figures are 10·log10(ns) at nb = 0.05 per slot.
 | Acquisition within the preamble, ns=2, nb=0.05, ±50 ppm | at least 198 of 200 | 200 of 200 (RTL) | `make acq-acceptance` |
 | False syncs in background-only bursts | at most 1 of 200 | 0 of 200 | `make acq-acceptance` |
 | New-preamble watch set (M = 16 to 128, ns = 1 to 12, nb = 0.05 and 0.2) | no false watch, every new burst found | 80 of 80 cases | `make acq-acceptance` |
-| RMS slot-phase error after lock, 1 ppm/s drift, 11 cases at 20 seeds each | at most 0.03 slot | 218 of 220 runs within, mean 0.008 to 0.016 a case; worst 0.041 (stress128, seed 6) and 0.039 (shortacq16, seed 4), every other case at most 0.029 | `make track-acceptance` |
+| RMS slot-phase error after lock, 1 ppm/s drift, 8 cases at 20 seeds and the short bursts through acquisition at M=16 and M=128 at 100 | at most 0.03 slot | 359 of 360 runs within, no slip, mean 0.008 to 0.010 a case; worst 0.0316 (shortacq128, seed 19), shortacq16 at most 0.023, every other case at most 0.029 | `make track-acceptance` |
 | Setup and hold slack of the joined cpd_top at 3.0 ns, slow corner, before placement | no negative slack | +860 ps setup, +32.6 ps hold | `make synth-top` |
 | Unit layouts at 3.0 ns, both corners | no negative slack, every net routed, no DRC | 11 layouts clean, the count-buffer bank −8.1 ps hold at the fast corner, cpd_inner_ext not finished | `make pnr`, `make pnr-report` |
 
-The tracking figures were measured on the release RTL. The acquisition
-figures were not rerun after this release's fixes to cpd_track and
-cpd_ctl. Its CI subset (`test-acq-accept-subset`) passes.
+The stress cases of `make track-acceptance` run at drifts thousands of
+times the 1 ppm/s of the target. They must not slip, and their figures are
+given apart below, without a limit.
+
+| Stress case | Drift | Seeds | Mean | Worst | Runs above 0.03 slot | Make target |
+|---|---|---|---|---|---|---|
+| stress16, M=16, forced | 10⁴ ppm/s | 20 | 0.009 | 0.013 (seed 14) | 0 | `make track-acceptance` |
+| stress128, M=128, through acquisition | 2·10³ ppm/s | 20 | 0.016 | 0.041 (seed 6) | 1 | `make track-acceptance` |
+
+The tracking and acquisition figures were measured on the release RTL with
+the gain schedule restarted at header symbol 0 after an acquisition preset.
+`make acq-acceptance` ran with 2 jobs in place of the 3 of its rule, on
+the units it drives (cpd_acq, cpd_ingest and cpd_track), and gave the
+figures of the table above. It was not rerun after this release's fixes to
+cpd_ctl, which it does not include.
 
 The FER run uses up to 600 codewords a point on a 0.1 dB grid and a
 maximum-likelihood fit of the waterfall (`dv/model/fer.py`). It was not
@@ -397,19 +411,22 @@ Tests, proofs and mutants expected to fail are listed in
 unbuilt parts. No entry is a known data corruption or hang of the block in
 its specified operating range.
 
-- The tracking target is missed in 2 of 220 runs of `make track-acceptance`,
-  after two attempts at the loop: stress128 at seed 6 gives 0.041 slot (a
-  stress case at 2,000 ppm/s, where the integral gain at M=128 leaves a lag
-  of about 0.027 slot), and shortacq16 at seed 4 gives 0.039 slot. In both
-  runs every loop update, NCO position and slot sum of the RTL matches the
-  loop equations of the Slot Assignment and Tracking chapter, which the
-  acceptance run now recomputes in every run. At seed 4 the first Sync
-  symbols after a close preset carry early photons, and at the Preset
-  stage's widest shifts (kp 6, ki 5) the loop follows them to 0.13 slot
-  within 80 symbols. The integral term turns the remaining offset into a
-  rate error of about 5 ppm, which the final gains remove only over
-  thousands of symbols. Removing either miss needs a change to the
-  specified loop. These are the best figures.
+- The tracking target is missed in 1 of the 360 runs at 1 ppm/s of
+  `make track-acceptance`, after two attempts at the loop: the short burst
+  through acquisition at M=128 (shortacq128) gives 0.0316 slot at seed 19,
+  the best figure. The wide Payload stage at M=128 leaves the frequency
+  term a few ppm off the rate, and the final shifts carry the phase offset
+  that this leaves through the measured span (mean +0.031 slot). The run
+  passes the loop check. The first attempt restarts the gain schedule in
+  the Forced stage at header symbol 0 after a preset, which removed the
+  0.039 slot of shortacq16 at seed 4 and a slip of shortacq128 at seed 44
+  (a case new in this release, which slipped on the earlier loop). A
+  second attempt, other constants of the Payload stage, was tried on a
+  copy of the loop equations outside the project and gave no fewer misses
+  over the same seeds, so it was not taken into the RTL. The restart leaves the frequency term at the
+  start of an M=128 payload about as far off as before, so the margin
+  against a slip at M=128 through acquisition is known only from those
+  100 seeds.
 - The synthesized cpd_top has not passed a top-level test, which is a
   miss after two attempts. In the previous release the netlist was lost
   with its build folder. In this one, the joined netlist was ready only
