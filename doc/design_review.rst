@@ -410,6 +410,73 @@ initial state, the cover points and the acquisition watch set.
      - test-top-lastbeat-m16-mid-forced, -m64-mid-forced, -m16-end-forced,
        -m64-end-forced, -m16-live-cut, -m16-live-kept
 
+Release closure
+---------------
+
+A review of release 1.0 found the cases in the following table. Each row
+says what was changed and what is still open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 33
+     - The short burst through acquisition at M=16 gave 0.039 slot RMS at
+       seed 4, above the 0.03 slot of the tracking target, because the noisy
+       Sync errors counted towards the gain schedule, which then narrowed on
+       the phase and rate offsets they left. A new short burst through
+       acquisition at M=128 slipped one slot every 340 symbols at seed 44.
+     - Serious
+     - Header symbol 0 after a preset restarts the locked count in the
+       Forced stage (Slot Assignment and Tracking, Gain schedule). The M=16
+       case is at most 0.023 slot over 100 seeds. Still open: the M=128
+       case gives 0.0316 slot at seed 19 of 100.
+     - make track-acceptance (20 seeds a case, 100 for shortacq16 and
+       shortacq128), test-track-acq, test-track-accept-subset,
+       make acq-acceptance
+   * - 34
+     - Three paths crossed decoder units with no register and were timed
+       only before placement: the LLR read crossbar from cpd_llrmem to the
+       16 outer engines, the inner engines' LLR requests through the route
+       of cpd_inner into cpd_llrmem, and the shared inner window and alpha
+       RAM data to all 16 inner engines. In a laid-out decoder each spans
+       the block.
+     - Moderate
+     - One register on each where it leaves its unit or RAM: the picked
+       lanes in cpd_outer, the route output of cpd_inner and the buffer
+       data at each inner engine input. The inner phase is 3 cycles longer
+       and the outer phase 1. Still open: make synth-top was not rerun, so
+       the new cross-unit slack is known only from unit runs.
+     - test-inner, test-inner-max64, test-inner-recur, test-outer,
+       test-dec, test-dec-seeds, test-top-acceptance1 (83.3%, 9,403
+       cycles), formal-proof-inner_alpha, make synth DESIGN=cpd_outer and
+       DESIGN=cpd_inner_engine
+   * - 35
+     - A CI run on a 2-core machine is over the 120-minute limit. It needs
+       about 15,000 s of CPU time, mostly three top-level simulator builds
+       of about 720 s each and top-level scenarios at about 880 cycles per
+       CPU-second.
+     - Serious
+     - The outer decoder's cases are generated once, the MAX_M=64 inner
+       bench builds without coverage counters and mutant rows reuse the
+       model outputs, which saves about 400 s. No scenario was shortened.
+       Still open: about 5,000 s more must come out of top-level cycles or
+       builds.
+     - .ci/run under taskset -c 0,1 (runner and mutant CPU figures, see the
+       README)
+   * - 36
+     - The count-buffer bank missed hold at the fast corner by 8.1 ps
+       because its hold repair ran on placement parasitics at the slow
+       corner only.
+     - Minor
+     - The layout repairs hold to a margin of 20 ps, as cpd_dbuf does.
+     - make pnr LAYOUT=cpd_pnr_cw_bank (+10.6 ps hold at the fast corner)
+
 Fine-pointing controller
 ------------------------
 
