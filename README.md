@@ -39,13 +39,15 @@ ports and registers in `doc/interface.rst` and the review findings in
 
 ## Release 1.0
 
-This is release 1.0. It has every feature listed above, and the figures of
-the specification are given under Measured results with the make target
-that gave each. The misses are listed with their best figures under Known
-issues: the tracking error in 1 of 360 runs, hold at the fast corner of the
-count-buffer bank, the unfinished layout of the inner extrinsic block, the
-top-level test of the synthesized netlist, which has not passed, and the
-CI time on 2 cores. No known issue is a data corruption or a hang of the
+This is release 1.0 of the decoder with the first companion block, the
+fine-pointing controller. Both have every feature listed, and the figures
+of the specification are given under Measured results and in the
+controller's section with the make target that gave each. The misses are
+listed with their best figures under Known issues: the tracking error in 1
+of 360 runs at 1 ppm/s, the top-level test of the synthesized decoder,
+which has not passed, the joined synthesis not rerun after the registers
+between decoder units were added, the CI time on 2 cores, and the layouts
+named under Layout. No known issue is a data corruption or a hang of either
 block in its specified operating range.
 
 ## Layout
@@ -562,7 +564,10 @@ its specified operating range.
   and the one `make netlist-test-top` run was ended by the out-of-memory
   killer at 16.4 GB in Verilator's first pass over the whole netlist. The
   build is estimated at about 11,600 s of CPU time. The reset X check of
-  the same netlist passes (`make netlist-xcheck-top`).
+  the same netlist passes (`make netlist-xcheck-top`). No third attempt was
+  made in this release, because `make synth-top` was not rerun after the
+  registers between decoder units were added, and a joined netlist of the
+  current RTL does not exist.
 - Layout is incomplete (see Layout). The count-buffer bank misses hold at
   the fast corner by 8.1 ps after two attempts, and the inner extrinsic
   block (cpd_inner_ext) has no finished layout after one run that was
@@ -587,6 +592,33 @@ its specified operating range.
   is not timed alone, so the route into its output register is not timed.
   Engine variants 1, 2 and 15 and cpd_llrmem, which is unchanged, were not
   rerun.
+- Fine-pointing controller: `make fpc-limit-cycle` meets its figure at the
+  setpoints of its case file. Closed-loop runs of the model at other
+  setpoints, made outside the make targets while the reference controller
+  was designed, hunt by 1 LSB in about 6 of 60 axis segments with the
+  half-LSB deadband, because every drive step rings the mirror's resonance,
+  which the notch cancels and the loop therefore does not damp.
+- Fine-pointing controller: the bit-exact check compares o_irq only in the
+  cycles the Fine-Pointing Controller chapter fixes. A status bit other than
+  COMMIT_DONE and COMMIT_REFUSED is fixed only to be set by cycle t + 63,
+  so its exact rise is not checked.
+- Fine-pointing controller: the telemetry proof shows that a record's two
+  beats come from one FIFO slot, not their contents, which the model check
+  covers in simulation. Six harness checks have no concurrent twin in the
+  RTL (listed in the proofs chapter), and the drive stage's cover run limits
+  the targets to the given words.
+- Fine-pointing controller: the tick timeout at its largest value
+  (`test-fpc-cov-timeout-max`, in `make fpc-long`, outside `make test`)
+  stops on its cycle limit with only 3 samples taken, so the case does not
+  run as written. The timeout tick came in the specified cycle. The
+  saturation of the 32-bit counters and the wrap of the tick number are not
+  reached by any test. Verilator does not count a function's `return` arms,
+  so 7 lines and 7 branches of the controller are shown as missed though
+  they run.
+- Fine-pointing controller: the acquisition cases use a detector window of
+  1.2 sigma in the plant, so that Σ falls off the detector, and a slew
+  bound of 32 LSB. The reference slew of 4,096 LSB with a scan step of 384
+  LSB rings the mirror and was not tried for acquisition.
 - The real macros' read-during-write behaviour is not known. No mapped RAM
   is read and written on one address in a cycle, which the inner RAMs and
   cpd_dbuf assert, and `test-dec`, `test-cwbuf`, `test-cwbuf-64`,
@@ -621,9 +653,13 @@ its specified operating range.
   over 15 stages and 176 bits over 6 stages in each engine). The nominal
   NCO rate is defined three times (cpd_acq_pkg, cpd_track and
   cpd_ctl_pkg), and `SPAN` in both cpd_inner_branch and cpd_inner_ext.
-- The time of a whole CI run on 2 cores is over the 120-minute limit on
-  the shared machine after two attempts at it (see Testing), and it was not
-  measured on an idle machine.
+- A whole CI run on 2 cores stays near or over the 120-minute limit, and
+  the aim of 90 minutes is missed (see Testing). The test step alone needs
+  over 12,000 s of CPU time, and a 2-core run of this release on the loaded
+  shared machine had passed 97 of 185 test targets after 80 minutes, when it
+  was ended to free the cores. About 5,000 s more must come out of the
+  top-level cycles or builds, which no change of this release did. It was
+  not measured on an idle machine.
 - Mutant row 7 (cpd_inner schedule) is proved equivalent by
   `make formal-proof-inner_alpha` with the engines as free stand-ins that
   end a phase only after the window schedule stops. That condition is the
