@@ -204,7 +204,7 @@ Accuracy figures are 10·log10(ns) at nb = 0.05 per slot.
 | New-preamble watch set (M = 16 to 128, ns = 1 to 12, nb = 0.05 and 0.2) | no false watch, every new burst found | 80 of 80 cases | `make acq-acceptance` |
 | RMS slot-phase error after lock, 1 ppm/s drift, 8 cases at 20 seeds and the short bursts through acquisition at M=16 and M=128 at 100 | at most 0.03 slot | 359 of 360 runs within, no slip, mean 0.008 to 0.010 a case; worst 0.0316 (shortacq128, seed 19), shortacq16 at most 0.023, every other case at most 0.029 | `make track-acceptance` |
 | Setup and hold slack of the joined cpd_top at 3.0 ns, slow corner, before placement | no negative slack | +860 ps setup, +32.6 ps hold | `make synth-top` |
-| Unit layouts at 3.0 ns, both corners | no negative slack, every net routed, no DRC | 11 layouts clean, the count-buffer bank −8.1 ps hold at the fast corner, cpd_inner_ext not finished | `make pnr`, `make pnr-report` |
+| Unit layouts at 3.0 ns, both corners | no negative slack, every net routed, no DRC | 13 layouts clean | `make pnr`, `make pnr-report` |
 
 The stress cases of `make track-acceptance` run at drifts thousands of
 times the 1 ppm/s of the target. They must not slip, and their figures are
@@ -374,7 +374,7 @@ The finished layouts are listed below (`make pnr LAYOUT=<name>`, then
 
 | Layout | Cells | Area (µm²) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | Unrouted | DRC |
 |---|---|---|---|---|---|---|---|---|---|
-| cpd_seq | 1,887 | 248 | 0.49 | +1,419.9 | +5.3 | +1,634.4 | +23.1 | 0 | 0 |
+| cpd_seq | 2,230 | 297 | 0.47 | +1,469.7 | +5.4 | +1,636.6 | +22.9 | 0 | 0 |
 | cpd_chest | 9,139 | 1,139 | 0.40 | +1,369.5 | +24.1 | +2,172.4 | +28.7 | 0 | 0 |
 | cpd_ctl | 13,079 | 1,763 | 0.43 | +1,293.5 | +26.2 | +1,618.6 | +23.1 | 0 | 0 |
 | cpd_track | 9,699 | 1,219 | 0.44 | +1,586.7 | +14.7 | +1,746.9 | +21.8 | 0 | 0 |
@@ -383,16 +383,18 @@ The finished layouts are listed below (`make pnr LAYOUT=<name>`, then
 | cpd_inner_recur | 1,054 | 137 | 0.43 | +540.8 | +8.2 | +1,238.1 | +28.4 | 0 | 0 |
 | cpd_inner_branch | 8,917 | 1,181 | 0.42 | +1,518.6 | +22.8 | +2,018.6 | +23.0 | 0 | 0 |
 | cpd_dbuf (6 macros) | 9,875 | 2,535 | 0.42 | +689.7 | +65.8 | +1,575.5 | +15.9 | 0 | 0 |
-| cpd_pnr_cw_bank (6 macros) | 2,324 | 2,443 | 0.42 | +2,055.5 | +36.7 | +2,220.8 | **−8.1** | 0 | 0 |
+| cpd_pnr_cw_bank (6 macros) | 2,783 | 2,477 | 0.43 | +2,065.1 | +79.2 | +2,226.1 | +10.6 | 0 | 0 |
 | cpd_pnr_outer | 29,173 | 4,083 | 0.41 | +1,231.6 | +62.6 | +2,103.9 | +27.7 | 0 | 0 |
 | cpd_pnr_llr_bank | 35,158 | 5,160 | 0.42 | +1,181.4 | +62.6 | +1,794.6 | +26.8 | 0 | 0 |
+| cpd_inner_ext | 28,131 | 3,415 | 0.41 | +1,142.5 | +82.1 | +1,848.8 | +44.3 | 0 | 0 |
 
-cpd_ctl and cpd_track were laid out again from the release RTL. cpd_seq
-and cpd_chest were laid out from earlier RTL.
-The count-buffer bank misses hold at the fast corner by 8.1 ps after two
-attempts (the first stopped at −172 ps in clock tree synthesis on the
-buffer cap); the repair runs at the slow corner only. This is listed as a
-miss. cpd_dbuf, which failed in clock tree synthesis in the last
+cpd_ctl and cpd_track were laid out again from the release RTL. cpd_chest
+was laid out from earlier RTL. The count-buffer bank missed hold at the
+fast corner by 8.1 ps in the previous release, because its repair ran on
+placement parasitics at the slow corner only. Its layout now repairs to a
+hold margin of 20 ps, as cpd_dbuf does, and meets hold at both corners
+(37 minutes). cpd_seq was laid out again from the current RTL
+(37 minutes). cpd_dbuf, which failed in clock tree synthesis in the last
 release after about 10,000 hold buffers on its input ports, is clean since
 it reads the engines' held decision words instead of keeping its own copy
 (design review row 30).
@@ -404,10 +406,15 @@ runs, with one routing thread, were stopped in the first pass of detailed
 routing. The second runs used three and four threads and took 184 and
 201 minutes, with about 9 and 12 GB at the peak of detailed routing.
 
-One layout did not finish in this release. cpd_inner_ext (27,537 cells,
-+1,119.0 ps after global routing) was in its first pass of detailed routing,
-with one thread, when the previous session ended, and there was no time for
-a second run in this one. Its hold slack and routed figures are not known.
+cpd_inner_ext, whose first run was still in detailed routing with one
+thread when the previous session ended, finished clean on its second run
+with three routing threads (173 minutes, about 8 GB in detailed routing).
+Its source and the package constants it reads are those of the current
+RTL. The registers between decoder units changed cpd_outer, its schedule
+and package, and the inner engine and schedule, so the layouts of
+cpd_pnr_outer and of the inner engine's branch and recursion blocks are of
+the RTL before them (cpd_inner_branch and cpd_inner_recur themselves are
+unchanged).
 
 ### Netlist checks
 
@@ -568,11 +575,9 @@ its specified operating range.
   made in this release, because `make synth-top` was not rerun after the
   registers between decoder units were added, and a joined netlist of the
   current RTL does not exist.
-- Layout is incomplete (see Layout). The count-buffer bank misses hold at
-  the fast corner by 8.1 ps after two attempts, and the inner extrinsic
-  block (cpd_inner_ext) has no finished layout after one run that was
-  still in detailed routing when the previous session ended. The layouts
-  of cpd_seq and cpd_chest are of earlier RTL.
+- Every decoder layout of the table under Layout is clean at both corners,
+  but cpd_pnr_outer is of the RTL before the registers between decoder
+  units, and cpd_chest of earlier RTL.
 - Paths between units are timed only before placement, in the joined
   netlist of `make synth-top`, which has not been rerun since the three
   paths that crossed the decoder with no register got one each: the LLR
