@@ -388,8 +388,9 @@ The finished layouts are listed below (`make pnr LAYOUT=<name>`, then
 | cpd_pnr_llr_bank | 35,158 | 5,160 | 0.42 | +1,181.4 | +62.6 | +1,794.6 | +26.8 | 0 | 0 |
 | cpd_inner_ext | 28,131 | 3,415 | 0.41 | +1,142.5 | +82.1 | +1,848.8 | +44.3 | 0 | 0 |
 
-cpd_ctl and cpd_track were laid out again from the release RTL. cpd_chest
-was laid out from earlier RTL. The count-buffer bank missed hold at the
+cpd_ctl and cpd_track were laid out again from the release RTL, and
+cpd_chest from the current RTL, which gave the figures of its earlier
+layout again. The count-buffer bank missed hold at the
 fast corner by 8.1 ps in the previous release, because its repair ran on
 placement parasitics at the slow corner only. Its layout now repairs to a
 hold margin of 20 ps, as cpd_dbuf does, and meets hold at both corners
@@ -577,7 +578,7 @@ its specified operating range.
   current RTL does not exist.
 - Every decoder layout of the table under Layout is clean at both corners,
   but cpd_pnr_outer is of the RTL before the registers between decoder
-  units, and cpd_chest of earlier RTL.
+  units.
 - Paths between units are timed only before placement, in the joined
   netlist of `make synth-top`, which has not been rerun since the three
   paths that crossed the decoder with no register got one each: the LLR
