@@ -180,10 +180,16 @@ mutant step, a whole run stays near or over the 120-minute limit on 2 cores
 and well over the 90-minute aim. A whole run was neither measured on an
 idle 2-core machine nor repeated on 8 cores for this release.
 
-The last full run on 8 cores, before these changes, ran on the same shared
-machine with two layouts and took 2,608 s: lint 71 s, test 1,994 s (185
-passed, 7 jobs, 11,645 s of CPU time), coverage 6 s, elab 85 s, formal 37 s
-and mutants 404 s.
+The last full run on 8 cores ran on the final code of this release, with
+the controller, on the same shared machine beside two layouts, and took
+2,643 s (15,912 s of CPU time): lint 76 s, test 1,901 s (266 passed, 0
+failed, 7 jobs, 12,778 s of CPU time), coverage 7 s, elab 88 s, formal
+125 s and mutants 435 s. The mutant step failed on one row, 22, whose line
+had moved with the registers between decoder units while its text stands
+three times in the file, so the runner could not place it. The row now
+names the moved line, and `dv/mutants/run.py --id 22` kills it again with
+`test-inner`. The other rows gave 42 killed, 2 proved equivalent and 2
+waived.
 
 ## Measured results
 
