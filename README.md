@@ -548,6 +548,18 @@ of CPU time, 284 MB), and `make netlist-test-fpc` runs the closed-loop
 tracking case (801 ticks) on the synthesized netlist of the current RTL with
 no mismatch against the model (build 250 s of CPU time at 1.4 GB, run 44 s).
 
+The whole-block layout (`make pnr-fpc`, which is `make pnr
+LAYOUT=cpd_fpc_top`, three routing threads) has not finished. Its one run
+was still in detailed routing at the end of this release's work, after
+about 2 hours 40 minutes on the shared machine beside the decoder layouts
+and CI. After global routing it had 78,605 cells on 11,014 µm² at 41%
+utilization, a worst setup slack of +695.8 ps at the slow corner with no
+negative slack, and no hold violation left by the repair after global
+routing. Its routed figures and the fast corner are not known. The block
+is 81,254 cells after synthesis, past the 40,000 at which the decoder is
+laid out unit by unit, and it was laid out whole because the controller's
+closure asks for a whole-block layout.
+
 ## Known issues
 
 Tests, proofs and mutants expected to fail are listed in
@@ -604,6 +616,9 @@ its specified operating range.
   is not timed alone, so the route into its output register is not timed.
   Engine variants 1, 2 and 15 and cpd_llrmem, which is unchanged, were not
   rerun.
+- Fine-pointing controller: the whole-block layout has not finished after
+  one run (see Fine-pointing controller), the best figure being +695.8 ps
+  of setup slack at the slow corner after global routing.
 - Fine-pointing controller: `make fpc-limit-cycle` meets its figure at the
   setpoints of its case file. Closed-loop runs of the model at other
   setpoints, made outside the make targets while the reference controller
