@@ -189,7 +189,9 @@ had moved with the registers between decoder units while its text stands
 three times in the file, so the runner could not place it. The row now
 names the moved line, and `dv/mutants/run.py --id 22` kills it again with
 `test-inner`. The other rows gave 42 killed, 2 proved equivalent and 2
-waived.
+waived. The controller's share of that run was 451 s of CPU time in its 81
+test targets (its simulator build included), 279 s in its 16 mutant rows
+and about 200 s in its proofs and cover runs.
 
 ## Measured results
 
