@@ -18,9 +18,6 @@ module cpd_fpc_drive
 
   localparam int BOUND_W = DRIVE_W + 2;
 
-  localparam logic signed [DRIVE_W-1:0] DRIVE_MIN = {1'b1, {(DRIVE_W - 1) {1'b0}}};
-  localparam logic signed [DRIVE_W-1:0] DRIVE_MAX = {1'b0, {(DRIVE_W - 1) {1'b1}}};
-
   logic                      start_r;
   logic                      slewed_r;
   logic signed [DRIVE_W-1:0] target_r;

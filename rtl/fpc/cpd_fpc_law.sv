@@ -58,8 +58,6 @@ module cpd_fpc_law
   // ---------------------------------------------------------------------------
   localparam logic signed [DATA_W-1:0] DATA_MAX = {1'b0, {(DATA_W - 1) {1'b1}}};
   localparam logic signed [DATA_W-1:0] DATA_MIN = {1'b1, {(DATA_W - 1) {1'b0}}};
-  localparam logic signed [DRIVE_W-1:0] DRIVE_MAX = {1'b0, {(DRIVE_W - 1) {1'b1}}};
-  localparam logic signed [DRIVE_W-1:0] DRIVE_MIN = {1'b1, {(DRIVE_W - 1) {1'b0}}};
 
   function automatic logic signed [DATA_W-1:0] sat_data(input logic signed [ACC_W-1:0] value);
     if (value > ACC_W'(DATA_MAX)) begin

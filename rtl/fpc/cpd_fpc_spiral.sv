@@ -30,9 +30,6 @@ module cpd_fpc_spiral
   localparam int TOTAL_W = OFFSET_W + 1;
   localparam int BIT_W = $clog2(RINGS_W);
 
-  localparam logic signed [TOTAL_W-1:0] DRIVE_MAX = TOTAL_W'(2 ** (DRIVE_W - 1) - 1);
-  localparam logic signed [TOTAL_W-1:0] DRIVE_MIN = -TOTAL_W'(2 ** (DRIVE_W - 1));
-
   typedef enum logic [1:0] {
     DIR_RIGHT = 2'd0,
     DIR_UP    = 2'd1,
@@ -41,10 +38,10 @@ module cpd_fpc_spiral
   } dir_e;
 
   function automatic logic [DRIVE_W-1:0] sat_drive(input logic signed [TOTAL_W-1:0] value);
-    if (value > DRIVE_MAX) begin
-      return DRIVE_MAX[DRIVE_W-1:0];
-    end else if (value < DRIVE_MIN) begin
-      return DRIVE_MIN[DRIVE_W-1:0];
+    if (value > TOTAL_W'(DRIVE_MAX)) begin
+      return DRIVE_MAX;
+    end else if (value < TOTAL_W'(DRIVE_MIN)) begin
+      return DRIVE_MIN;
     end
     return value[DRIVE_W-1:0];
   endfunction
