@@ -69,9 +69,11 @@ the first epoch, as follows.
 * No detection. The fold restarts at that window.
 * Detection at the end of the first epoch. The second epoch adds to the same
   bins, with the NCOs running on.
-* Detection at the end of the second epoch. The preset is issued in that
+* Detection at the end of the second epoch, with the second epoch's own
+  signal large enough (see Peak search). The preset is issued in that
   window and the fold stops.
-* No detection at the end of the second epoch. The fold restarts.
+* No detection at the end of the second epoch, or too little signal added
+  by it. The fold restarts.
 
 A preset therefore always comes from 640 folded windows, which is 256
 symbols at the nominal rate. The second epoch is needed for the rate. A
@@ -140,9 +142,20 @@ The fold detects a preamble when both conditions hold:
    16·S ≥ i_det_bg_mul·E
 
 The first condition keeps sparse background from passing. The second
-scales the threshold with the measured level. A fold that may hold payload
+scales the threshold with the measured level. A fold that holds payload
 must also meet the watch condition at the end of each epoch, as given under
 New-preamble watch.
+
+At the end of the second epoch the fold also needs
+
+   S − S1 ≥ i_det_min
+
+where S1 is the signal S found at the end of the first epoch and S − S1 is
+taken as 0 when negative. When the fold detects a preamble but this
+condition fails, it restarts as after no detection. A second epoch that
+adds no preamble of its own, such as the rest of a preamble after a sync
+miss or a fold that outlives its preamble, would otherwise give a preset
+whose marker has already passed.
 
 Preset
 ------
@@ -168,10 +181,9 @@ o_new_preamble 1     With o_acq_preset, for a preamble found during a
 
 The sync threshold is set at the preset as
 
-   Y = max(((S − S1)·i_sync_floor + 7·B) div 1024, (B·i_sync_bg_mul) div 1024)
+   Y = max(((S − S1)·i_sync_floor + 7·B) div 1024, (B·i_sync_bg_mul) div 1024 + 8)
 
-saturated to 10 bits, where S1 is the signal S found at the end of the
-first epoch and S − S1 is taken as 0 when negative. The signal of the
+saturated to 10 bits, with S1 and S − S1 as in the Peak search section. The signal of the
 second epoch alone is taken, because the preamble fills the second epoch
 while the first may hold only part of it. B covers 18 slots over 256 symbols, so
 (7·B) div 1024 is the background expected in the 31 marker slots of one
@@ -179,10 +191,14 @@ correlation (31/4608 is close to 7/1024).
 
 The first term places Y a fraction of the marker signal above the
 background, which every alignment of the correlation collects whether or
-not it meets the marker. The second term is a multiple of the background
-and sets Y when the measured signal is small, as after a detection on
-background alone. With no background the second term is zero, and the first
-keeps a partial match one symbol early from passing.
+not it meets the marker. The second term sets Y when the measured signal is
+small, as after a detection on background alone. Its constant 8 keeps Y in
+the far tail of the background match when the background is low, where a
+multiple of it alone would fall to one or two photons. With the default
+i_sync_bg_mul, one correlation of background alone reaches the second term
+with a probability below 1.1·10⁻⁵ at every nb up to 0.2 per slot, and
+below 10⁻⁶ at nb = 0.05. With no background the second term is 8, and the
+first keeps a partial match one symbol early from passing.
 
 Sync
 ----
@@ -258,8 +274,11 @@ sync marker as after any preset.
 
 When the frame ends before its payload (a header error, a stop from
 cpd_ctl), the fold starts again as the Fold timing section gives. When a
-burst ends at its declared length, the watch that is running goes on as the
-search for the next burst.
+burst ends, at its declared length or by loss of signal, the fold that is
+running goes on, and it is judged on the watch condition until it restarts
+(see Watch condition). Its payload therefore cannot pass as a preamble,
+while a new preamble that it folds can, and its first epoch end without a
+detection restarts it with cleared bins as the search for the next burst.
 
 Scrambling of the user data keeps regular data, all-zero data included,
 from producing the long runs of one PPM symbol that would look like a
@@ -278,10 +297,14 @@ conditions besides those of the search:
 T_h* is the total of the 80 bins of the peak hypothesis h*. G is the burst
 signal, which is S − S1 (0 when negative) of the preset that started the
 current burst, the same value that set its sync threshold. G is held from
-that preset to the next. The watch runs from its fold start until the field
-of cpd_track reads None, which is the span in which a preset would be
-reported on o_new_preamble. An epoch that ends after the field has read
-None is judged as in the search.
+that preset to the next.
+
+A fold holds payload when the field of cpd_track has read Payload in any
+cycle since the fold started or last restarted. Every epoch end of a fold
+that holds payload is judged with the watch condition, whether or not the
+field has read None since. A preset is reported on o_new_preamble only when
+the field has not read None since the watch fold started on the Payload
+field, restarts included.
 
 Random payload does not fold flat. The data slots of one fold fill
 unevenly, and more so when few symbols are folded (256 at M = 16, 32 at

@@ -157,3 +157,11 @@ forbids withdrawing tvalid, and keeps that record's decision buffer until
 its last beat. Every other queued record and every codeword in flight is
 discarded, and a counter gives the number of accepted codewords discarded.
 The exactly-once rule holds between resets.
+
+The soft reset register of cpd_ctl is copied at the boundary of every unit
+it resets. cpd_ctl gives the next state of its register on o_srst_nxt, and
+cpd_ingest, cpd_track, cpd_acq, cpd_chest, cpd_cwbuf, cpd_inner, cpd_outer,
+cpd_seq and cpd_dbuf each register it from their i_srst_nxt, as does every
+engine of cpd_inner. Every copy therefore rises and falls on the same edge
+as the register of cpd_ctl, and the fan-out of each copy stays inside the
+block that holds it, where that block's own timing run covers it.
