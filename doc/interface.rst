@@ -152,11 +152,11 @@ soft reset.
 * Every queued record is discarded, and the codeword records among them
   are counted in CNT_CW_DISCARDED. A codeword accepted during the 16 cycles
   is discarded and counted the same way.
-* A record whose status beat has left the port before the soft reset
-  starts is finished intact, and its decision buffer is kept until its last
-  beat. The output stage may also have started the next record, and that
-  one is then finished intact as well. Any other record is discarded whole,
-  never in part. The output is otherwise idle until the soft reset ends.
+* Every record whose status beat has entered the output stage before the
+  soft reset starts is finished intact, and each codeword record among them
+  keeps its decision buffer until its last beat. Any other record is
+  discarded whole, never in part. The output is otherwise idle until the
+  soft reset ends.
 * Registers, counters, error flags and the time base keep their values,
   and the AXI4-Lite slave keeps working.
 
@@ -480,12 +480,16 @@ Record queue
 
 The record queue holds 16 records. A codeword record is queued as a
 placeholder when its codeword is accepted, and its status and data are
-filled from the decoder result when it reaches the head. An event record is
+filled from the decoder result when it reaches the head. A record leaves
+the queue when the output stage starts it. An event record is
 queued only while fewer than 8 event records are queued, which leaves 8
 entries for codewords, more than the half-buffers and decision buffers can
 hold. A refused event record increments
 CNT_REC_OVERFLOW, sets ERROR.REC_OVERFLOW and sets the overflow bit of the
-next record queued. When a codeword is accepted in the cycle of an event,
+next record queued. The output stage holds up to 4 beats. Its records are
+not counted in STATUS.QUEUE or in the limit of 8 event records, so while
+the output is stalled up to 4 one-beat event records can wait there besides
+the 8 in the queue. When a codeword is accepted in the cycle of an event,
 the codeword record is queued first.
 
 Concurrent Requests

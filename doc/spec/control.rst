@@ -152,9 +152,9 @@ transfer and the AXI4-Stream output holds tvalid low.
 The soft reset bit returns every unit of the receive path and the decoder to
 its reset state and every half-buffer to free. It keeps the registers, the
 counters and the time base. Events presented while it is set are ignored.
-The output stage finishes the record it has started, because AXI4-Stream
-forbids withdrawing tvalid, and keeps that record's decision buffer until
-its last beat. Every other queued record and every codeword in flight is
+The output stage finishes every record it has started before the soft reset
+starts, and keeps the decision buffer of each codeword record among them
+until its last beat. Every other queued record and every codeword in flight is
 discarded, and a counter gives the number of accepted codewords discarded.
 The exactly-once rule holds between resets.
 

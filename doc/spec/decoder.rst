@@ -351,6 +351,6 @@ and reads it in its CRC passes, and passes it to the output with the result.
 The output holds it from the start of the record and frees it after the
 last beat. The buffer that the decoder writes, at the hand-over or in a
 drain, is never the one that the CRC pass or the output reads in the same
-cycle. A soft reset frees every buffer except one held by a record that has
-started, and that buffer is freed after its last beat even when the beat
-leaves during the soft reset.
+cycle. A soft reset frees every buffer except those held by records that
+have started, and each of those is freed after its record's last beat even
+when the beat leaves during the soft reset.

@@ -717,9 +717,7 @@ its specified operating range.
 - CNT_DEC_BUSY is checked exactly only for its range. The live-path
   scenarios bound it from below by the phase lengths and, at M=16 with the
   output always ready, from above by the latency bound; the other
-  scenarios check only that it is positive. The outcome of a soft reset
-  while the output stage has started the next record is left free and not
-  tested.
+  scenarios check only that it is positive.
 - A header in error because its M is above MAX_M is covered at the top
   level only on the forced-timing path, not through acquisition.
 - cpd_outer and cpd_llrmem keep about 160 kbit in flops, because arrays of
