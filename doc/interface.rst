@@ -284,7 +284,9 @@ Slot Assignment and Tracking chapter.
 A write of 1 to FT_ARM bit 0 arms one start with the values that FT_RATE,
 FT_PHASE and FT_START hold at that moment. Later writes to them do not
 change a pending start. One start can be pending. An arm written while one
-is pending replaces it. A start time in the past fires after the time base
+is pending replaces it. A start time S fires in window S when S is at
+least a + 2, where a is the time base in the cycle in which the FT_ARM write
+is accepted. An earlier S is in the past and fires after the time base
 wraps. A pending start survives loss of signal and the end of a burst, and
 is cleared when it fires, when FT_EN is cleared, by the soft reset and by
 i_rst_n. An arm written while FT_EN is clear or the soft reset runs has no
@@ -455,12 +457,18 @@ HEADER.
 * A preset while ENABLE is clear is not followed. The framing stops and the
   state stays in SEARCH.
 * A burst start during the header or pad of another burst abandons that
-  burst without a record, and the new burst is followed.
+  burst without a record, and the new burst is followed. Loss of signal
+  during the header or pad abandons the burst without a record as well.
 * A burst start (the armed start, or a preset from a preamble found during
   the payload) or loss of signal during the payload ends the burst early
   with a truncated record, unless the burst has already had a dropped
   record. After a drop, the burst ends without a further record. After a
   preset the state moves to SYNC and the new burst is followed.
+* The payload begins in the cycle in which STATUS.STATE reads PAYLOAD,
+  which follows the field that cpd_track gives each window and not the
+  beats that have reached cpd_cwbuf. A start or loss of signal from that
+  cycle on gives a truncated record even when no payload beat has arrived,
+  and the record then names codeword 0.
 * After loss of signal or the end of a burst, the state returns to SEARCH,
   or with forced timing to IDLE. A start armed before that is kept and
   fires at its time.

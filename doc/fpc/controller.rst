@@ -435,7 +435,8 @@ AXI4-Lite access in the first cycle after it are taken.
 A soft reset (CTRL.SRST) returns the loop to IDLE and keeps the
 configuration, the counters, the status bits, the last drive words, the
 offload states and the tick number. It starts in the cycle after the write
-is accepted and lasts until the engine is idle, at least one cycle. While
+is accepted, and its last cycle is the first cycle in which the engine is
+idle, which is t + 63 when a tick is in the engine. While
 it lasts, no sample is taken and no tick occurs, and a tick already in the
 engine completes with its drive words. In its last cycle the front (sums,
 sample count, timer, the SPU and TICK_TO in use, which return to those of

@@ -106,7 +106,7 @@ Address Name           Type Content
                             soft reset lasts. [2] CNT_CLR, reads 0
 0x00C   MODE           RW   Write: [2:0] requested mode. Read: [2:0] current
                             mode, [4] request pending, [5] hold entered by
-                            loss of signal
+                            loss of signal, 0 outside HOLD
 0x010   STATUS         W1C  [7:0] status bits (W1C). [16] COMMIT_PENDING
                             (RO). [17] SRST_BUSY (RO)
 0x014   IRQ_MASK       RW   [7:0] one enables the status bit, reset 0
@@ -169,7 +169,7 @@ Address Name         Fields                                           Reset
 0x144   SLEW         [15:0] slew bound in drive LSB per tick          0xFFFF
 0x148   PARK         [15:0] X, [31:16] Y, signed                      0
 0x14C   SCAN_CTR     [15:0] SCAN_CX, [31:16] SCAN_CY, signed          0
-0x150   SCAN_CFG     [15:0] SCAN_STEP, [21:16] SCAN_RINGS,            0
+0x150   SCAN_CFG     [15:0] SCAN_STEP, unsigned, [21:16] SCAN_RINGS,  0
                      [24] SCAN_RESTART, [25] HOLD_TO_SCAN
 0x154   DWELL_ACQ    [15:0] SCAN_DWELL, [23:16] ACQ_N                 0x00010001
 0x158   LOS_HOLD     [15:0] LOS_N, [31:16] HOLD_MAX                   0x00000001

@@ -113,7 +113,8 @@ Bits     Field          Content
 63:48    ns             Signal estimate (codeword only)
 ======== ============== =======================================================
 
-For a dropped record the codeword number is that of the first dropped
+CRC, Early, Iterations, nb and ns are zero in an event record. For a
+dropped record the codeword number is that of the first dropped
 codeword. For a truncated record it is that of the discarded partial
 codeword. For a header error record the mode fields hold the header as
 decoded and the codeword number is zero. Burst numbers count every burst

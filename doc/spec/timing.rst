@@ -245,9 +245,9 @@ sum of the symbol is s = S(p) and its error is
    e = S(p) + 128·(C(p + 1) − C(p − 1))
 
 When p is the first or the last data slot of the symbol, e = S(p) in fields
-Header and Payload and e = 4·S(p) in field Sync. Both are zero when another
-data slot has the same count as p, which includes a symbol with no event in
-its data slots. e lies between −2,416 and 2,416. Pad symbols update
+Header and Payload and e = 4·S(p) in field Sync. s and e are both zero when
+another data slot has the same count as p, which includes a symbol with no
+event in its data slots. e lies between −2,416 and 2,416. Pad symbols update
 nothing.
 
 A pulse that fills its slot moves events into a neighbouring slot in
