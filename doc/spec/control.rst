@@ -113,7 +113,8 @@ Bits     Field          Content
 63:48    ns             Signal estimate (codeword only)
 ======== ============== =======================================================
 
-For a dropped record the codeword number is that of the first dropped
+CRC, Early, Iterations, nb and ns are zero in an event record. For a
+dropped record the codeword number is that of the first dropped
 codeword. For a truncated record it is that of the discarded partial
 codeword. For a header error record the mode fields hold the header as
 decoded and the codeword number is zero. Burst numbers count every burst
@@ -152,9 +153,9 @@ transfer and the AXI4-Stream output holds tvalid low.
 The soft reset bit returns every unit of the receive path and the decoder to
 its reset state and every half-buffer to free. It keeps the registers, the
 counters and the time base. Events presented while it is set are ignored.
-The output stage finishes the record it has started, because AXI4-Stream
-forbids withdrawing tvalid, and keeps that record's decision buffer until
-its last beat. Every other queued record and every codeword in flight is
+The output stage finishes every record it has started before the soft reset
+starts, and keeps the decision buffer of each codeword record among them
+until its last beat. Every other queued record and every codeword in flight is
 discarded, and a counter gives the number of accepted codewords discarded.
 The exactly-once rule holds between resets.
 
