@@ -25,7 +25,7 @@ FIELD_SYNC    = 2
 FIELD_HEADER  = 3
 FIELD_PAYLOAD = 5
 RMS_TARGET    = 0.03
-LOCK_SKIP     = 2000
+LOOP_SYMS     = 2000
 SWITCH_SYMS   = 1500
 LOOP_KP       = 9
 LOOP_KI       = 11
@@ -166,7 +166,7 @@ def read_log(path):
 # Phase error against the generator's slot clock
 # -----------------------------------------------------------------------------
 def measure(name, case, stream, burst, forced, log, marks):
-    """Returns (report line, errors)."""
+    """Returns (report line, errors, rms), or (report line, errors) for a run without one."""
     errors = []
     starts = symbol_starts(stream, burst)
     if "frame" not in marks:
@@ -185,32 +185,33 @@ def measure(name, case, stream, burst, forced, log, marks):
     sym_start = np.rint(truth - phi).astype(np.int64)
     error = phi - (truth - sym_start)
 
-    # Samples of the burst's own symbols after the frame start
+    # Samples of the burst's own symbols, the Sync symbols after a preset included
     frame_cycle = marks["frame"][0][0]
     framed = (fields >= FIELD_SYNC) & (windows >= frame_cycle)
+    in_burst = (fields >= FIELD_SYNC) & (sym_start >= starts[0]) & (sym_start < starts[-1])
     inside = framed & (sym_start < starts[-1])
-    slips = inside & ~np.isin(sym_start, starts)
+
+    # Measured span, from the first symbol of the burst with o_lock set to its end
+    locked = np.flatnonzero(in_burst & (locks == 1))
+    if locked.size == 0:
+        return f"{name}: never locked", errors + ["o_lock never set in the burst"]
+    measured = in_burst & (np.arange(windows.size) >= locked[0])
+    span = np.flatnonzero(measured)
+
+    slips = (inside | measured) & ~np.isin(sym_start, starts)
     if np.any(slips):
         errors.append(f"{int(np.count_nonzero(slips))} symbols off the sent symbol grid")
 
-    # Lock: the tracking gains are in, LOCK_SKIP symbols have passed since the
-    # frame start, and o_lock is set
-    if "switch" not in marks:
-        return f"{name}: never locked", errors + ["never locked"]
-    first = np.flatnonzero(inside & (fields >= FIELD_HEADER))
-    if first.size <= LOCK_SKIP:
-        return f"{name}: burst too short", errors + ["burst too short"]
-    after = first[LOCK_SKIP:]
-    after = after[windows[after] >= marks["switch"][0][0]]
-    locked = after[locks[after] == 1]
-    if locked.size == 0:
-        return f"{name}: never locked", errors + ["never locked"]
-    span = after[after >= locked[0]]
+    # Symbols from the frame start to the first one measured, negative when
+    # o_lock came first
+    framed_rows = np.flatnonzero(framed)
+    if framed_rows.size == 0:
+        return f"{name}: no framed symbol", errors + ["no framed symbol"]
+    lock_offset = int(np.count_nonzero(in_burst[framed_rows[0]:span[0]]))
+    if span[0] < framed_rows[0]:
+        lock_offset = -int(np.count_nonzero(in_burst[span[0]:framed_rows[0]]))
+    falls = int(np.count_nonzero(np.diff(locks[span]) < 0))
 
-    # Symbols from the first o_lock of the frame to the first one measured
-    lock_first = np.flatnonzero(framed & (locks == 1))
-    since_lock = int(np.count_nonzero(framed & (np.arange(windows.size) >= lock_first[0])
-                                      & (np.arange(windows.size) < span[0])))
     payload = span[fields[span] == FIELD_PAYLOAD]
     rms = float(np.sqrt(np.mean(error[span] ** 2)))
     mean = float(np.mean(error[span]))
@@ -220,9 +221,9 @@ def measure(name, case, stream, burst, forced, log, marks):
     report = (f"{name}: M={code.m_of(case.m_code)} {'forced' if case.forced else 'acquisition'} "
               f"{case.ppm:+.1f} ppm drift {case.drift_ppm_s:g} ppm/s{drift_note}, "
               f"gains {case.track_kp}/{case.track_ki}, "
-              f"{span.size} symbols measured ({payload.size} payload) from {since_lock} "
-              f"after lock, rms {rms:.4f} slot, "
-              f"mean {mean:+.4f}, peak {peak:.3f}, o_lock {100 * lock_share:.1f}%")
+              f"{span.size} symbols measured ({payload.size} payload) from o_lock at symbol "
+              f"{lock_offset:+d} of the frame, rms {rms:.4f} slot, mean {mean:+.4f}, "
+              f"peak {peak:.3f}, o_lock {100 * lock_share:.1f}% with {falls} falls")
     # The stress drifts lie outside the target, so their error is only reported
     if rms > RMS_TARGET and not case.stress:
         errors.append(f"rms {rms:.4f} slot above {RMS_TARGET}")
@@ -350,7 +351,7 @@ def check_loop(case, stream, forced, trace):
             return errors
         if wrap:
             number += 1
-    if number < LOCK_SKIP:
+    if number < LOOP_SYMS:
         errors.append(f"loop check covers only {number} symbols of the frame")
         return errors
 
