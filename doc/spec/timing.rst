@@ -412,34 +412,38 @@ that cpd_ingest passes to cpd_track, the equations of the loop give the NCO
 position of every window of the frame, and from the events they give the
 count and timing sum of every slot. A run with any difference fails.
 
-The RMS error is taken over every symbol from the 2,000th symbol after the
-frame start to the end of the burst. In these runs o_lock is first set
-within 69 symbols of the frame start, so the measurement begins 1,931 to
-2,000 symbols after the lock indication. The target is an RMS error of at
-most 0.03 slot, with no slip, at every seed of every case at 1 ppm/s. Each
-case runs 20 seeds, and the short bursts through acquisition run 100. The
-short cases are the forced bursts of make test (4,000 symbols at M=16,
-3,000 at M=128) and bursts of the same lengths through acquisition. make
-test runs seed 1 of the short forced cases and of the short burst through
-acquisition at M=16.
+The RMS error is taken over every symbol of the burst from the first symbol
+with o_lock set in its first window to the last symbol of the burst. The
+window stays open when o_lock falls and is set again. After an acquisition
+preset o_lock is first set in the Sync field, so the window holds the Sync
+symbols that follow. In the runs of make track-acceptance this was 96 to
+270 symbols ahead of header symbol 0, and after a forced start 52 to 69
+symbols into the header. A run in which o_lock is never set during the
+burst fails. The target is an RMS error of at most 0.03 slot, with no slip,
+at every seed of every case at 1 ppm/s. Each case runs 20 seeds, and the
+short bursts through acquisition run 100. The short cases are the forced
+bursts of make test (4,000 symbols at M=16, 3,000 at M=128) and bursts of
+the same lengths through acquisition. make test runs seed 1 of the short
+forced cases and of the short burst through acquisition at M=16.
 
-The worst seed of each case at 1 ppm/s is given in the following table,
-with the mean RMS error over its seeds. No run slipped.
+The results of make track-acceptance at 1 ppm/s are given in the following
+table, with the mean RMS error over the seeds of each case and its worst
+seed. No run slipped.
 
-============= ==== ================= ===== ====== ======= ==== =======
-Case          M    Timing            Seeds Mean   Worst   Seed Misses
-============= ==== ================= ===== ====== ======= ==== =======
-Forced        16   +30 ppm, 8 ppm    20    0.008  0.014   18   0
-Forced        128  −40 ppm, −8 ppm   20    0.009  0.018   12   0
-Acquisition   16   +45 ppm           20    0.009  0.011   15   0
-Acquisition   128  −45 ppm           20    0.010  0.029   17   0
-No gain write 16   +30 ppm, 8 ppm    20    0.008  0.014   14   0
-No gain write 128  −40 ppm, −8 ppm   20    0.010  0.017   17   0
-Short forced  16   +30 ppm, 8 ppm    20    0.008  0.014   17   0
-Short forced  128  −40 ppm, −8 ppm   20    0.009  0.019   19   0
-Short acq.    16   −45 ppm           100   0.009  0.023   42   0
-Short acq.    128  +45 ppm           100   0.010  0.032   19   1
-============= ==== ================= ===== ====== ======= ==== =======
+============= ==== ================= ===== ====== ====== ==== ======
+Case          M    Timing            Seeds Mean   Worst  Seed Misses
+============= ==== ================= ===== ====== ====== ==== ======
+Forced        16   +30 ppm, 8 ppm    20    0.0120 0.0146 3    0
+Forced        128  −40 ppm, −8 ppm   20    0.0190 0.0348 7    2
+Acquisition   16   +45 ppm           20    0.0152 0.0209 14   0
+Acquisition   128  −45 ppm           20    0.0230 0.0401 17   3
+No gain write 16   +30 ppm, 8 ppm    20    0.0121 0.0168 19   0
+No gain write 128  −40 ppm, −8 ppm   20    0.0176 0.0232 8    0
+Short forced  16   +30 ppm, 8 ppm    20    0.0164 0.0243 5    0
+Short forced  128  −40 ppm, −8 ppm   20    0.0191 0.0257 2    0
+Short acq.    16   −45 ppm           100   0.0191 0.0379 18   3
+Short acq.    128  +45 ppm           100   0.0236 0.0576 19   13
+============= ==== ================= ===== ====== ====== ==== ======
 
 The second figure of a forced case is the error of the programmed rate.
 Misses counts the seeds above 0.03 slot.
@@ -449,12 +453,12 @@ show that the loop follows, and are not judged against it. They must not
 slip and must pass the loop check. Their figures are given in the following
 table.
 
-====== ==== ================= =========== ===== ====== ======= ==== ==========
-Case   M    Timing            Drift       Seeds Mean   Worst   Seed Above 0.03
-====== ==== ================= =========== ===== ====== ======= ==== ==========
-Stress 16   −20 ppm, forced   10⁴ ppm/s   20    0.009  0.013   14   0
-Stress 128  +20 ppm, acq.     2·10³ ppm/s 20    0.016  0.041   6    1
-====== ==== ================= =========== ===== ====== ======= ==== ==========
+====== ==== ================= =========== ===== ====== ====== ==== ==========
+Case   M    Timing            Drift       Seeds Mean   Worst  Seed Above 0.03
+====== ==== ================= =========== ===== ====== ====== ==== ==========
+Stress 16   −20 ppm, forced   10⁴ ppm/s   20    0.0125 0.0192 10   0
+Stress 128  +20 ppm, acq.     2·10³ ppm/s 20    0.0222 0.0345 6    1
+====== ==== ================= =========== ===== ====== ====== ==== ==========
 
 At the default shifts the integral gain at M=128 leaves a lag of about
 0.027 slot at 2·10³ ppm/s, estimated from the drift and the slope of e.
@@ -464,25 +468,23 @@ Every run passes the loop check above.
 Limitations
 ^^^^^^^^^^^
 
-The target is missed in one of the 360 runs at 1 ppm/s. Seed 19 of the
-short burst through acquisition at M=128 gives 0.0316 slot, with a mean
-error of +0.031 slot over the measured span. At M=128 a rate error moves
-the phase eight times as far per symbol as at M=16, while the error of
-about half of the Payload symbols is zero, because the background in 128
-data slots ties the pulse count. The wide Payload stage can leave the
-frequency term a few ppm off the rate. At seed 19 the narrower shifts then
-hold the phase near −0.1 slot for about 600 symbols while the integral term
-removes that rate error, and the final shifts carry the offset that remains
-through the measured span.
+The target is missed in 21 of the 360 runs at 1 ppm/s, in four cases:
+13 seeds of the short burst through acquisition at M=128, 3 of the short
+burst through acquisition at M=16, 3 of the long burst through acquisition
+at M=128 and 2 of the forced burst at M=128. The worst is seed 19 of the
+short burst through acquisition at M=128, at 0.0576 slot.
 
-Before header symbol 0 restarted the schedule, seed 4 of the short burst
-through acquisition at M=16 gave 0.039 slot, and seed 44 of the short burst
-through acquisition at M=128 slipped by one slot about every 340 symbols,
-because the Sync and header symbols had left the frequency term about
-9 ppm off the rate when the payload began. The restart removed that slip,
-but it leaves the frequency term at the start of the payload about as far
-off as before, so the margin against a slip at M=128 through acquisition is
-known only from these 100 seeds.
+The error of these runs lies in the early symbols of the window, while the
+gain schedule narrows. From the start of the window to the gain write,
+1,500 symbols after the frame start, they give 0.039 to 0.073 slot, and
+from the gain write to the end of the burst at most 0.035 slot. Through acquisition the symbols ahead of the
+payload alone give up to 0.12 slot, and at M=128 the first 500 Payload
+symbols give up to 0.11 slot. A short burst weights these symbols more
+heavily, so the short burst through acquisition at M=128 misses most often.
+
+After acquisition the frequency term can still be about 9 ppm off the rate
+when an M=128 payload begins. No run slipped, but the margin against a slip
+in that case is known only from these 100 seeds.
 
 Unit signals
 ------------

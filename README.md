@@ -43,7 +43,7 @@ This is release 1.0 of the decoder with the first companion block, the
 fine-pointing controller. Both have every feature listed, and the figures
 of the specification are given under Measured results and in the
 controller's section with the make target that gave each. The misses are
-listed with their best figures under Known issues: the tracking error in 1
+listed with their best figures under Known issues: the tracking error in 21
 of 360 runs at 1 ppm/s, the top-level test of the synthesized decoder,
 which has not passed, the joined synthesis not rerun after the registers
 between decoder units were added, the CI time on 2 cores, and the layouts
@@ -210,18 +210,19 @@ Accuracy figures are 10·log10(ns) at nb = 0.05 per slot.
 | Acquisition within the preamble, ns=2, nb=0.05, ±50 ppm | at least 198 of 200 | 200 of 200 (RTL) | `make acq-acceptance` |
 | False syncs in background-only bursts | at most 1 of 200 | 0 of 200 | `make acq-acceptance` |
 | New-preamble watch set (M = 16 to 128, ns = 1 to 12, nb = 0.05 and 0.2) | no false watch, every new burst found | 80 of 80 cases | `make acq-acceptance` |
-| RMS slot-phase error after lock, 1 ppm/s drift, 8 cases at 20 seeds and the short bursts through acquisition at M=16 and M=128 at 100 | at most 0.03 slot | 359 of 360 runs within, no slip, mean 0.008 to 0.010 a case; worst 0.0316 (shortacq128, seed 19), shortacq16 at most 0.023, every other case at most 0.029 | `make track-acceptance` |
+| RMS slot-phase error from the first symbol with o_lock set to the end of the burst, 1 ppm/s drift, 8 cases at 20 seeds and the short bursts through acquisition at M=16 and M=128 at 100 | at most 0.03 slot | 339 of 360 runs within, no slip, mean 0.0120 to 0.0236 a case, worst 0.0576 (shortacq128, seed 19) | `make track-acceptance` |
 | Setup and hold slack of the joined cpd_top at 3.0 ns, slow corner, before placement | no negative slack | +860 ps setup, +32.6 ps hold | `make synth-top` |
 | Unit layouts at 3.0 ns, both corners | no negative slack, every net routed, no DRC | 13 layouts clean | `make pnr`, `make pnr-report` |
 
 The stress cases of `make track-acceptance` run at drifts thousands of
 times the 1 ppm/s of the target. They must not slip, and their figures are
-given apart below, without a limit.
+given apart below, without a limit, over the same window as the target
+runs.
 
 | Stress case | Drift | Seeds | Mean | Worst | Runs above 0.03 slot | Make target |
 |---|---|---|---|---|---|---|
-| stress16, M=16, forced | 10⁴ ppm/s | 20 | 0.009 | 0.013 (seed 14) | 0 | `make track-acceptance` |
-| stress128, M=128, through acquisition | 2·10³ ppm/s | 20 | 0.016 | 0.041 (seed 6) | 1 | `make track-acceptance` |
+| stress16, M=16, forced | 10⁴ ppm/s | 20 | 0.0125 | 0.0192 (seed 10) | 0 | `make track-acceptance` |
+| stress128, M=128, through acquisition | 2·10³ ppm/s | 20 | 0.0222 | 0.0345 (seed 6) | 1 | `make track-acceptance` |
 
 The tracking and acquisition figures were measured on the release RTL with
 the gain schedule restarted at header symbol 0 after an acquisition preset.
@@ -569,22 +570,25 @@ Tests, proofs and mutants expected to fail are listed in
 unbuilt parts. No entry is a known data corruption or hang of the block in
 its specified operating range.
 
-- The tracking target is missed in 1 of the 360 runs at 1 ppm/s of
-  `make track-acceptance`, after two attempts at the loop: the short burst
-  through acquisition at M=128 (shortacq128) gives 0.0316 slot at seed 19,
-  the best figure. The wide Payload stage at M=128 leaves the frequency
-  term a few ppm off the rate, and the final shifts carry the phase offset
-  that this leaves through the measured span (mean +0.031 slot). The run
-  passes the loop check. The first attempt restarts the gain schedule in
-  the Forced stage at header symbol 0 after a preset, which removed the
-  0.039 slot of shortacq16 at seed 4 and a slip of shortacq128 at seed 44
-  (a case new in this release, which slipped on the earlier loop). A
-  second attempt, other constants of the Payload stage, was tried on a
-  copy of the loop equations outside the project and gave no fewer misses
-  over the same seeds, so it was not taken into the RTL. The restart leaves the frequency term at the
-  start of an M=128 payload about as far off as before, so the margin
-  against a slip at M=128 through acquisition is known only from those
-  100 seeds.
+- The tracking target is missed in 21 of the 360 runs at 1 ppm/s of
+  `make track-acceptance`, with the RMS error taken from the first symbol
+  with o_lock set to the end of the burst. The misses are 13 of the 100
+  seeds of shortacq128, 3 of the 100 of shortacq16, 3 of the 20 of acq128
+  and 2 of the 20 of ft128, and the worst run gives 0.0576 slot
+  (shortacq128, seed 19). Every other case is within, at most 0.0257 slot.
+  The error lies in the first symbols after lock, while the gain schedule
+  narrows. Up to the gain write 1,500 symbols after the frame start these
+  runs give 0.039 to 0.073 slot, and after it at most 0.035 slot. Through
+  acquisition o_lock is set in the Sync field, 96 to 270 symbols ahead of
+  the frame start, so the window also holds the Sync and header symbols at
+  the wide shifts. No run slips and every run passes the loop check. Two
+  attempts at the loop have been made. The gain schedule restarts in the
+  Forced stage at header symbol 0 after a preset, which is in the RTL and
+  in these figures. Other constants of the Payload stage were tried on a
+  copy of the loop equations outside the project, were not taken into the
+  RTL and have not been run over this window. The margin against a slip at
+  M=128 through acquisition is known only from the 100 seeds of
+  shortacq128.
 - The synthesized cpd_top has not passed a top-level test, which is a
   miss after two attempts. In the previous release the netlist was lost
   with its build folder. In this one, the joined netlist was ready only
