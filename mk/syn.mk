@@ -1,5 +1,5 @@
 # =============================================================================
-# syn.mk : synthesis and slow corner timing on ASAP7
+# syn.mk : synthesis and two-corner timing on ASAP7
 # =============================================================================
 
 SYN_BUILD   := $(BUILD_DIR)/syn
@@ -48,10 +48,6 @@ SYN_HIER ?= 1
 # the machine. Paths through them are not timed.
 SYN_BLACKBOXES ?=
 
-# The soft reset register of the top level, left out of timing like the ports
-SYN_RESET_REGS_cpd_top := *u_srst.active_r*
-SYN_RESET_REGS = $(or $(SYN_RESET_REGS_$(DESIGN)),none)
-
 # Top-level parameter overrides, as name and value pairs ("ENGINE 1")
 SYN_PARAMS ?=
 
@@ -79,7 +75,7 @@ synth-netlist:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@test -n "$(SYN_FLIST)" || { echo "synth: no file list for $(DESIGN)"; exit 1; }
 	@mkdir -p $(SYN_WORK)
-	rm -f $(SYN_WORK)/summary.json $(SYN_WORK)/sta_wc.txt
+	rm -f $(SYN_WORK)/summary.json $(SYN_WORK)/sta.txt
 	-{ git rev-parse --short HEAD && git status --short rtl; } > $(SYN_WORK)/commit.txt 2>&1
 	TMPDIR=/tmp $(SYN_FLOW) $(SYN_RESULTS)/1_2_yosys.v
 
@@ -89,12 +85,12 @@ synth-netlist:
 
 synth: synth-netlist
 	$(SYN_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p' > $(SYN_WORK)/wc_libs.txt
-	SYN_LIBS="$$(cat $(SYN_WORK)/wc_libs.txt)" SYN_NETLIST=$(SYN_RESULTS)/1_2_yosys.v \
-	  SYN_DESIGN=$(DESIGN) SYN_SDC=syn/cpd.sdc SYN_PATHS=$(SYN_PATHS) \
-	  SYN_RESET_REGS='$(SYN_RESET_REGS)' \
-	  sta -no_splash -exit syn/sta.tcl > $(SYN_WORK)/sta_wc.txt 2>&1
+	$(SYN_FLOW) print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p' > $(SYN_WORK)/bc_libs.txt
+	SYN_LIBS="$$(cat $(SYN_WORK)/wc_libs.txt)" SYN_BC_LIBS="$$(cat $(SYN_WORK)/bc_libs.txt)" \
+	  SYN_NETLIST=$(SYN_RESULTS)/1_2_yosys.v SYN_DESIGN=$(DESIGN) SYN_SDC=syn/cpd.sdc \
+	  SYN_PATHS=$(SYN_PATHS) sta -no_splash -exit syn/sta.tcl > $(SYN_WORK)/sta.txt 2>&1
 	$(PYTHON) syn/summary.py --design $(DESIGN) --stat $(SYN_REPORTS)/synth_stat.txt \
-	  --sta $(SYN_WORK)/sta_wc.txt --logs $(SYN_LOGS) \
+	  --sta $(SYN_WORK)/sta.txt --logs $(SYN_LOGS) \
 	  --target "make synth DESIGN=$(DESIGN)$(if $(SYN_PARAMS), SYN_PARAMS=\"$(SYN_PARAMS)\")" \
 	  --out $(SYN_WORK)/summary.json
 
@@ -123,6 +119,7 @@ SYN_JOBS      ?= 2
 SYN_TOP_WORK   = $(abspath $(SYN_BUILD)/cpd_top)
 SYN_TOP_NET    = $(SYN_TOP_WORK)/results/asap7/cpd_top/base/1_2_yosys.v
 SYN_TOP_LIBS   = $(SYN_TOP_WORK)/wc_libs.txt
+SYN_TOP_BC     = $(SYN_TOP_WORK)/bc_libs.txt
 SYN_TIME      := /usr/bin/time -f "Elapsed time: %E[h:]min:sec. Peak memory: %MKB."
 
 # Units kept as hierarchies are those that need it to fit the machine
@@ -166,9 +163,11 @@ synth-top:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	$(MAKE) --no-print-directory -j$(SYN_JOBS) synth-parts
 	@mkdir -p $(dir $(SYN_TOP_NET))
-	rm -f $(SYN_TOP_WORK)/summary.json $(SYN_TOP_WORK)/sta_wc.txt
+	rm -f $(SYN_TOP_WORK)/summary.json $(SYN_TOP_WORK)/sta.txt
 	$(MAKE) --no-print-directory -s -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(SYN_TOP_WORK) SYN_DESIGN=cpd_top SYN_ROOT=$(CURDIR) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p' > $(SYN_TOP_LIBS)
+	$(MAKE) --no-print-directory -s -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(SYN_TOP_WORK) SYN_DESIGN=cpd_top SYN_ROOT=$(CURDIR) print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p' > $(SYN_TOP_BC)
 
 	$(PYTHON) syn/stitch.py --top cpd_top --glue $(call syn_part_net,cpd_top_glue) \
 	  --units $(foreach part,cpd_inner_shell $(SYN_FLAT) $(SYN_NESTED),$(call syn_part_net,$(part))) \
@@ -183,11 +182,11 @@ synth-top:
 	TMPDIR=/tmp $(YOSYS) -q -l $(SYN_TOP_WORK)/check.log $(SYN_TOP_WORK)/check.ys
 	! grep -n "Resizing cell port" $(SYN_TOP_WORK)/check.log
 
-	SYN_LIBS="$$(cat $(SYN_TOP_LIBS))" SYN_NETLIST=$(SYN_TOP_NET) SYN_DESIGN=cpd_top \
-	  SYN_SDC=syn/cpd.sdc SYN_PATHS=$(SYN_PATHS) SYN_RESET_REGS='$(SYN_RESET_REGS_cpd_top)' \
+	SYN_LIBS="$$(cat $(SYN_TOP_LIBS))" SYN_BC_LIBS="$$(cat $(SYN_TOP_BC))" SYN_NETLIST=$(SYN_TOP_NET) \
+	  SYN_DESIGN=cpd_top SYN_SDC=syn/cpd.sdc SYN_PATHS=$(SYN_PATHS) \
 	  SYN_CROSSINGS=1 $(SYN_TIME) -o $(SYN_TOP_WORK)/sta_run.txt sta -no_splash -exit syn/sta.tcl \
-	  > $(SYN_TOP_WORK)/sta_wc.txt 2>&1
-	-$(PYTHON) syn/summary.py --design cpd_top --sta $(SYN_TOP_WORK)/sta_wc.txt \
+	  > $(SYN_TOP_WORK)/sta.txt 2>&1
+	-$(PYTHON) syn/summary.py --design cpd_top --sta $(SYN_TOP_WORK)/sta.txt \
 	  --stat $(foreach part,cpd_top_glue cpd_inner_shell $(SYN_FLAT) $(SYN_NESTED),$(call syn_part_stat,$(part))) \
 	  $(foreach value,$(SYN_VARIANTS),$(call syn_part_stat,cpd_inner_engine_e$(value)):$(words $(filter %=$(value),$(SYN_ENGINE_OF)))) \
 	  --logs $(SYN_TOP_WORK)/sta_run.txt --target "make synth-top" --out $(SYN_TOP_WORK)/summary.json

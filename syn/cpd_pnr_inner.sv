@@ -12,7 +12,7 @@ module cpd_pnr_inner
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
-    input  logic                          i_srst,
+    input  logic                          i_srst_nxt,
     input  logic                          i_start,
     input  m_code_e                       i_m_code,
     input  logic                          i_first_iter,
@@ -32,6 +32,19 @@ module cpd_pnr_inner
     input  sm_t                           i_beta_next,
     output sm_t                           o_beta_first
 );
+
+  // ---------------------------------------------------------------------------
+  // Soft reset copy
+  // ---------------------------------------------------------------------------
+  logic srst_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      srst_r <= 1'b0;
+    end else begin
+      srst_r <= i_srst_nxt;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Phase control and window schedule
@@ -56,7 +69,7 @@ module cpd_pnr_inner
   cpd_inner_schedule u_schedule (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_srst         (i_srst),
+      .i_srst         (srst_r),
       .i_start        (i_start),
       .i_m_code       (i_m_code),
       .i_first_iter   (i_first_iter),
@@ -94,7 +107,7 @@ module cpd_pnr_inner
   ) u_engine (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_srst         (i_srst),
+      .i_srst_nxt     (i_srst_nxt),
       .i_clear        (clear),
       .i_m_code       (m_code),
       .i_first_iter   (first_iter),

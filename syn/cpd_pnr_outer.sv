@@ -11,7 +11,7 @@ module cpd_pnr_outer
 (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
-    input  logic                              i_srst,
+    input  logic                              i_srst_nxt,
     input  logic                              i_start,
     input  rate_e                             i_rate,
     input  logic                              i_first_iter,
@@ -26,6 +26,19 @@ module cpd_pnr_outer
     output logic                              o_dec_wr_en,
     output logic  [DEC_WORD_W-1:0]            o_dec_word
 );
+
+  // ---------------------------------------------------------------------------
+  // Soft reset copy
+  // ---------------------------------------------------------------------------
+  logic srst_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      srst_r <= 1'b0;
+    end else begin
+      srst_r <= i_srst_nxt;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Phase control and stage pipeline
@@ -61,7 +74,7 @@ module cpd_pnr_outer
   cpd_outer_schedule u_schedule (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_srst         (i_srst),
+      .i_srst         (srst_r),
       .i_start        (i_start),
       .i_rate         (i_rate),
       .i_first_iter   (i_first_iter),
@@ -94,7 +107,7 @@ module cpd_pnr_outer
   );
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
+    if (!i_rst_n || srst_r) begin
       o_dec_wr_en <= 1'b0;
     end else begin
       o_dec_wr_en <= dec_flush;

@@ -1,25 +1,27 @@
 # =============================================================================
-# sta.tcl : slow corner timing of a synthesized netlist
+# sta.tcl : slow and fast corner timing of a synthesized netlist
 # =============================================================================
 
+# -----------------------------------------------------------------------------
+# Corners and design
+# -----------------------------------------------------------------------------
+set corners {wc bc}
+foreach name {SYN_LIBS SYN_BC_LIBS} {
+  if {[llength $::env($name)] == 0} {
+    puts "Error: $name names no library"
+    exit 1
+  }
+}
+define_corners {*}$corners
 foreach lib $::env(SYN_LIBS) {
-  read_liberty $lib
+  read_liberty -corner wc $lib
+}
+foreach lib $::env(SYN_BC_LIBS) {
+  read_liberty -corner bc $lib
 }
 read_verilog $::env(SYN_NETLIST)
 link_design -no_black_boxes $::env(SYN_DESIGN)
 read_sdc $::env(SYN_SDC)
-
-# Reset nets reach every register with no buffer tree before placement, so
-# their paths are left to the placed design. The receive-path soft reset of
-# the top level is a register output in the control unit.
-set reset_ports [get_ports -quiet {i_rst_n i_srst}]
-if {[llength $reset_ports] > 0} {
-  set_false_path -from $reset_ports
-}
-set reset_regs [get_cells -quiet -hierarchical $::env(SYN_RESET_REGS)]
-if {[llength $reset_regs] > 0} {
-  set_false_path -from $reset_regs
-}
 
 # Leaf cells, registers and macros
 set macros [get_cells -hierarchical -filter {ref_name =~ fake*} *]
@@ -30,13 +32,74 @@ foreach macro $macros {
   puts "macro [get_property $macro ref_name] [get_full_name $macro]"
 }
 
+# -----------------------------------------------------------------------------
 # Slack
+# -----------------------------------------------------------------------------
+# Worst of both corners
 puts "SECTION wns"
 report_worst_slack -max -digits 1
 report_tns -digits 1
 puts "SECTION hold"
 report_worst_slack -min -digits 1
 
+# Worst slack of the paths between two lists at one corner, or "none" where
+# either list is empty or no path joins them
+proc worst_slack {corner delay from to} {
+  set args [list -path_delay $delay -scenes $corner -sort_by_slack]
+  if {$from ne "all"} {
+    if {[llength $from] == 0} {
+      return none
+    }
+    lappend args -from $from
+  }
+  if {$to ne "all"} {
+    if {[llength $to] == 0} {
+      return none
+    }
+    lappend args -to $to
+  }
+  set ends [find_timing_paths {*}$args]
+  if {[llength $ends] == 0} {
+    return none
+  }
+  return [format %.1f [get_property [lindex $ends 0] slack]]
+}
+
+puts "SECTION corners"
+foreach corner $corners {
+  puts "$corner setup [worst_slack $corner max all all] hold [worst_slack $corner min all all]"
+}
+
+# Resets. The soft reset copies are the register of cpd_ctl and the register
+# at the boundary of every unit and inner engine, found by their output nets.
+# The copies of a unit run start at its i_srst_nxt port, and those of cpd_ctl
+# end at its o_srst_nxt port as well.
+set srst_nets [get_nets -quiet -hierarchical {*srst_r *u_srst?active_r}]
+set srst_regs {}
+if {[llength $srst_nets] > 0} {
+  set srst_drivers [get_pins -quiet -of_objects $srst_nets -filter {direction == output}]
+  if {[llength $srst_drivers] > 0} {
+    set srst_regs [get_cells -of_objects $srst_drivers]
+  }
+}
+set srst_ends [concat $srst_regs [get_ports -quiet o_srst_nxt]]
+set rst_port [get_ports -quiet i_rst_n]
+set axil_handshake [get_ports -quiet {o_axil_awready o_axil_wready o_axil_arready
+                                      o_axil_bvalid o_axil_rvalid}]
+
+puts "SECTION reset"
+puts "srst_copies [llength $srst_regs]"
+foreach corner $corners {
+  foreach {group from to} [list srst_in all $srst_ends srst_out $srst_regs all \
+                             rst_n $rst_port all rst_n_axil $rst_port $axil_handshake] {
+    puts "$group $corner setup [worst_slack $corner max $from $to]\
+          hold [worst_slack $corner min $from $to]"
+  }
+}
+
+# -----------------------------------------------------------------------------
+# Paths
+# -----------------------------------------------------------------------------
 # Worst endpoints and their start points
 puts "SECTION endpoints"
 report_checks -path_delay max -group_path_count $::env(SYN_PATHS) -endpoint_path_count 1 \

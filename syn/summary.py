@@ -18,6 +18,19 @@ TNS_RE = re.compile(r"^tns max (\S+)")
 HOLD_RE = re.compile(r"^worst slack min (\S+)")
 RUN_RE = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([0-9.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
 STAT_CELLS_RE = re.compile(r"^\s+(\d+)\s+\S+ cells$", re.M)
+SLACK = r"(-?[0-9.]+|none)"
+CORNER_RE = re.compile(rf"^(\w+) setup {SLACK} hold {SLACK}$")
+RESET_RE = re.compile(rf"^(\w+) (\w+) setup {SLACK} hold {SLACK}$")
+COPIES_RE = re.compile(r"^srst_copies (\d+)$")
+
+CORNERS = ("wc", "bc")
+RESET_GROUPS = ("srst_in", "srst_out", "rst_n", "rst_n_axil")
+
+# Designs that hold a soft reset copy, and those with the AXI4-Lite port
+SRST_DESIGNS = {"cpd_top", "cpd_ctl", "cpd_ingest", "cpd_track", "cpd_acq", "cpd_chest",
+                "cpd_cwbuf", "cpd_inner", "cpd_inner_engine", "cpd_outer", "cpd_seq",
+                "cpd_dbuf", "cpd_pnr_inner", "cpd_pnr_outer"}
+AXIL_DESIGNS = {"cpd_top", "cpd_ctl"}
 
 
 class ParseError(Exception):
@@ -101,7 +114,59 @@ def path_rows(text):
     return rows
 
 
-def parse_sta(path):
+def slack(text):
+    return None if text == "none" else float(text)
+
+
+def parse_corners(text):
+    corners = {}
+    for line in text.splitlines():
+        match = CORNER_RE.match(line.strip())
+        if match:
+            name, setup, hold = match.groups()
+            corners[name] = {"setup": slack(setup), "hold": slack(hold)}
+    for corner in CORNERS:
+        entry = corners.get(corner)
+        if not entry or entry["setup"] is None or entry["hold"] is None:
+            raise ParseError(f"no slack of corner {corner} in the timing report")
+    return corners
+
+
+# Worst setup and hold of each reset group at each corner. A group with no
+# paths is kept as null, and fails only where the design must have it.
+def parse_reset(text, design):
+    copies = None
+    groups = {}
+    for line in text.splitlines():
+        line = line.strip()
+        match = COPIES_RE.match(line)
+        if match:
+            copies = int(match.group(1))
+            continue
+        match = RESET_RE.match(line)
+        if match:
+            group, corner, setup, hold = match.groups()
+            groups.setdefault(group, {})[corner] = {"setup": slack(setup), "hold": slack(hold)}
+    if copies is None:
+        raise ParseError("no soft reset copy count in the timing report")
+    needed = set(RESET_GROUPS)
+    if design not in SRST_DESIGNS:
+        needed -= {"srst_in", "srst_out"}
+    if design not in AXIL_DESIGNS:
+        needed -= {"rst_n_axil"}
+    if design in SRST_DESIGNS and copies == 0:
+        raise ParseError("no soft reset copy in the netlist")
+    for group in RESET_GROUPS:
+        for corner in CORNERS:
+            entry = groups.get(group, {}).get(corner)
+            if entry is None:
+                raise ParseError(f"no {group} slack of corner {corner} in the timing report")
+            if group in needed and (entry["setup"] is None or entry["hold"] is None):
+                raise ParseError(f"no {group} paths at corner {corner} in the timing report")
+    return {"srst_copies": copies, **groups}
+
+
+def parse_sta(path, design):
     text = Path(path).read_text()
     errors = [line for line in text.splitlines() if line.startswith(("Error", "Warning: no"))]
     if errors:
@@ -123,6 +188,8 @@ def parse_sta(path):
         "wns": number(WNS_RE, summary, "worst setup slack"),
         "tns": number(TNS_RE, summary, "total negative slack"),
         "hold": number(HOLD_RE, section(text, "hold"), "worst hold slack"),
+        "corners": parse_corners(section(text, "corners")),
+        "reset": parse_reset(section(text, "reset"), design),
         "endpoints": rows,
         **crossings,
     }
@@ -138,7 +205,7 @@ def summarize(args):
         Path(args.out).write_text(json.dumps(result, indent=1) + "\n")
         print(f"{args.design}: {cells} cells, {area:.0f} um2, untimed")
         return 0
-    timing = parse_sta(args.sta)
+    timing = parse_sta(args.sta, args.design)
     cells = timing["cells"]
     flops = timing["flops"]
     macros = timing["macros"]
@@ -163,17 +230,29 @@ def summarize(args):
         print(f"{args.design}: worst path leaving each unit")
         for row in sorted(timing["crossings"], key=lambda row: float(row.split()[-1])):
             print(f"  {row}")
-    verdict = "met" if timing["wns"] >= 0 else "MISSED"
+    for corner, entry in timing["corners"].items():
+        print(f"  corner {corner}: setup {entry['setup']:.1f} ps, hold {entry['hold']:.1f} ps")
+    reset = timing["reset"]
+    print(f"{args.design}: {reset['srst_copies']} soft reset copies, reset paths")
+    for group in RESET_GROUPS:
+        for corner in CORNERS:
+            entry = reset[group][corner]
+            setup = "-" if entry["setup"] is None else f"{entry['setup']:.1f}"
+            hold = "-" if entry["hold"] is None else f"{entry['hold']:.1f}"
+            print(f"  {group:12} {corner}: setup {setup:>8} ps, hold {hold:>8} ps")
+    met = timing["wns"] >= 0 and timing["hold"] >= 0
+    verdict = "met" if met else "MISSED"
     print(f"{args.design}: worst setup slack {timing['wns']:.1f} ps, "
           f"TNS {timing['tns']:.1f} ps, hold {timing['hold']:.1f} ps, timing {verdict}")
-    return 0 if timing["wns"] >= 0 else 1
+    return 0 if met else 1
 
 
 # One row a run; a run with no summary fails the table
 def table(paths):
     status = 0
     print(f"{'Run':20} {'Cells':>9} {'Area um2':>9} {'Flops':>7} {'Tiles':>6} "
-          f"{'Macro bits':>11} {'WNS ps':>8} {'TNS ps':>10} {'Time s':>7} {'Peak MB':>8}  Target")
+          f"{'Macro bits':>11} {'WNS ps':>8} {'TNS ps':>10} {'Hold ps':>8} {'Time s':>7} "
+          f"{'Peak MB':>8}  Target")
     for path in paths:
         run = Path(path).parent.name
         try:
@@ -186,12 +265,12 @@ def table(paths):
         usage = f"{result.get('run_s', '-'):>7} {result.get('peak_mb', '-'):>8}"
         if result.get("untimed"):
             print(f"{run:20} {result['cells']:9} {result['area_um2']:9.0f} {'-':>7} {'-':>6} "
-                  f"{'-':>11} {'untimed':>8} {'-':>10} {usage}  {target}")
+                  f"{'-':>11} {'untimed':>8} {'-':>10} {'-':>8} {usage}  {target}")
             continue
         print(f"{run:20} {result['cells']:9} {result['area_um2']:9.0f} {result['flops']:7} "
               f"{result['macro_tiles']:6} {result['macro_bits']:11} {result['wns']:8.1f} "
-              f"{result['tns']:10.1f} {usage}  {target}")
-        if result["wns"] < 0:
+              f"{result['tns']:10.1f} {result['hold']:8.1f} {usage}  {target}")
+        if result["wns"] < 0 or result["hold"] < 0:
             status = 1
     return status
 

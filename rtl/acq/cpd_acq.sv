@@ -9,7 +9,7 @@ module cpd_acq
 (
     input  logic                                    i_clk,
     input  logic                                    i_rst_n,
-    input  logic                                    i_srst,
+    input  logic                                    i_srst_nxt,
     // Front end and time base
     input  logic     [      FE_LANES-1:0]           i_fe_valid,
     input  logic     [      FE_LANES-1:0][TS_W-1:0] i_fe_ts,
@@ -35,6 +35,19 @@ module cpd_acq
   localparam int BIN_SHIFT = NCO_FRAC_W - 2;
 
   // ---------------------------------------------------------------------------
+  // Soft reset copy
+  // ---------------------------------------------------------------------------
+  logic srst_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      srst_r <= 1'b0;
+    end else begin
+      srst_r <= i_srst_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Accepted events
   // ---------------------------------------------------------------------------
   logic [FE_LANES-1:0]             ev_valid_r;
@@ -45,7 +58,7 @@ module cpd_acq
       ev_valid_r <= '0;
     end else begin
       for (int l = 0; l < FE_LANES; l++) begin
-        ev_valid_r[l] <= i_fe_valid[l] && i_enable && !i_srst
+        ev_valid_r[l] <= i_fe_valid[l] && i_enable && !srst_r
                          && (i_fe_ts[l][TS_W-1:TICK_W] == i_timebase[WIN_W-1:0]);
       end
     end
@@ -87,7 +100,7 @@ module cpd_acq
   logic                     epoch_end;
   logic                     disable_now;
 
-  assign disable_now   = i_srst || !i_enable;
+  assign disable_now   = srst_r || !i_enable;
   assign epoch_end     = fold_on_r && (epoch_r == EPOCH_W'(EPOCH_WINDOWS - 1));
   assign outcome       = peak_done ? peak_detect : detect_r;
   assign outcome_watch = peak_done ? peak_detect_watch : detect_watch_r;

@@ -8,7 +8,7 @@ module cpd_chest
 (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
-    input  logic                      i_srst,
+    input  logic                      i_srst_nxt,
     // Framing flags and field are not needed here
     /* verilator lint_off UNUSEDSIGNAL */
     input  beat_t                     i_beat,
@@ -62,6 +62,19 @@ module cpd_chest
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Soft reset copy
+  // ---------------------------------------------------------------------------
+  logic srst_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      srst_r <= 1'b0;
+    end else begin
+      srst_r <= i_srst_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Beat sums
   // ---------------------------------------------------------------------------
   logic                      in_valid_r;
@@ -80,7 +93,7 @@ module cpd_chest
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
+    if (!i_rst_n || srst_r) begin
       in_valid_r <= 1'b0;
     end else begin
       in_valid_r <= i_beat.valid;
@@ -106,7 +119,7 @@ module cpd_chest
   m_code_e             sum_m_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
+    if (!i_rst_n || srst_r) begin
       sum_done_r  <= 1'b0;
       data_sum_r  <= '0;
       guard_sum_r <= '0;
@@ -138,7 +151,7 @@ module cpd_chest
   assign signal_diff = $signed({3'b000, data_sum_r}) - $signed({1'b0, guard_sum_r, 2'b00});
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
+    if (!i_rst_n || srst_r) begin
       floor_valid_r <= 1'b0;
     end else begin
       floor_valid_r <= sum_done_r;
@@ -170,7 +183,7 @@ module cpd_chest
   logic    [HALF_W+CONST_W-1:0] nb_part_low_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
+    if (!i_rst_n || srst_r) begin
       lod_valid_r <= 1'b0;
     end else begin
       lod_valid_r <= floor_valid_r;
@@ -207,7 +220,7 @@ module cpd_chest
 
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
+    if (!i_rst_n || srst_r) begin
       norm_valid_r <= 1'b0;
     end else begin
       norm_valid_r <= lod_valid_r;
@@ -248,7 +261,7 @@ module cpd_chest
   assign nb_round = (nb_prod_r + PROD_W'(1 << (NB_SHIFT - 1))) >> NB_SHIFT;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
+    if (!i_rst_n || srst_r) begin
       ratio_valid_r <= 1'b0;
     end else begin
       ratio_valid_r <= norm_valid_r;
@@ -276,7 +289,7 @@ module cpd_chest
   assign index_raw = ((ratio_log_r + $signed(LOG_W'(4))) >>> 3) + $signed(LOG_W'(IDX_BIAS));
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
+    if (!i_rst_n || srst_r) begin
       index_valid_r <= 1'b0;
     end else begin
       index_valid_r <= ratio_valid_r;
@@ -306,7 +319,7 @@ module cpd_chest
   logic [  EST_W-1:0] slope_nb_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
+    if (!i_rst_n || srst_r) begin
       slope_valid_r <= 1'b0;
     end else begin
       slope_valid_r <= index_valid_r;
@@ -338,7 +351,7 @@ module cpd_chest
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
+    if (!i_rst_n || srst_r) begin
       est_valid_r <= 1'b0;
     end else begin
       est_valid_r <= slope_valid_r;

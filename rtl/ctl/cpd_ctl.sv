@@ -39,6 +39,7 @@ module cpd_ctl
     output logic                             o_axis_tuser,
     // Soft reset and time base
     output logic                             o_srst,
+    output logic                             o_srst_nxt,
     output logic        [    TIMEBASE_W-1:0] o_timebase,
     // cpd_ingest
     input  logic        [               3:0] i_evt_count,
@@ -223,10 +224,11 @@ module cpd_ctl
   );
 
   cpd_ctl_srst u_srst (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_start(srst_start),
-      .o_srst (srst)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_start   (srst_start),
+      .o_srst    (srst),
+      .o_srst_nxt(o_srst_nxt)
   );
 
   assign o_srst     = srst;

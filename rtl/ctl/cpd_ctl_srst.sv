@@ -9,12 +9,14 @@ module cpd_ctl_srst
     input  logic i_clk,
     input  logic i_rst_n,
     input  logic i_start,
-    output logic o_srst
+    output logic o_srst,
+    output logic o_srst_nxt
 );
 
   logic [SRST_CNT_W-1:0] remain_r;
   logic [SRST_CNT_W-1:0] remain_nxt;
   logic                  active_r;
+  logic                  active_nxt;
 
   // A new start reloads the count, so the pulse ends SRST_CYCLES after the
   // last write.
@@ -27,17 +29,21 @@ module cpd_ctl_srst
     end
   end
 
+  // The units register their own copies from the next state
+  assign active_nxt = (remain_nxt != '0);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       remain_r <= '0;
       active_r <= 1'b0;
     end else begin
       remain_r <= remain_nxt;
-      active_r <= (remain_nxt != '0);
+      active_r <= active_nxt;
     end
   end
 
-  assign o_srst = active_r;
+  assign o_srst     = active_r;
+  assign o_srst_nxt = active_nxt;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -9,7 +9,7 @@ module cpd_cwbuf
 ) (
     input logic i_clk,
     input logic i_rst_n,
-    input logic i_srst,
+    input logic i_srst_nxt,
 
     input beat_t i_beat,
     input logic  i_fm_en,
@@ -57,6 +57,19 @@ module cpd_cwbuf
   localparam int RAM_SEL_W = $clog2(ENGINES);
 
   // ---------------------------------------------------------------------------
+  // Soft reset copy
+  // ---------------------------------------------------------------------------
+  logic srst_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      srst_r <= 1'b0;
+    end else begin
+      srst_r <= i_srst_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Header
   // ---------------------------------------------------------------------------
   cpd_cwbuf_hdr #(
@@ -64,7 +77,7 @@ module cpd_cwbuf
   ) u_hdr (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_srst         (i_srst),
+      .i_srst         (srst_r),
       .i_beat         (i_beat),
       .i_abort        (i_abort),
       .i_fm_en        (i_fm_en),
@@ -107,7 +120,7 @@ module cpd_cwbuf
   ) u_fill (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_srst          (i_srst),
+      .i_srst          (srst_r),
       .i_beat          (i_beat),
       .i_abort         (i_abort),
       .i_start         (o_mode_valid),
@@ -154,7 +167,7 @@ module cpd_cwbuf
   cpd_cwbuf_alloc u_alloc (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_srst          (i_srst),
+      .i_srst          (srst_r),
       .i_claim         (claim),
       .i_claim_two     (claim_two),
       .o_claim_ok      (claim_ok),
@@ -194,7 +207,7 @@ module cpd_cwbuf
   ) u_rd (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_srst       (i_srst),
+      .i_srst       (srst_r),
       .i_rd_hb      (rd_hb),
       .i_rd_two     (rd_two),
       .i_cb_rd_en   (i_cb_rd_en),
@@ -238,22 +251,22 @@ module cpd_cwbuf
   // hit a half that was FILLING one cycle earlier.
   for (genvar hb = 0; hb < HALF_BUFFERS; hb++) begin : g_own
     a_write_owner :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || srst_r)
       !(|ram_wr_sel[hb]) || (o_hb_state[hb] == HB_FILLING) || ($past(
         o_hb_state[hb]
     ) == HB_FILLING));
     a_read_owner :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || srst_r)
       !(|ram_rd_en[hb]) || (o_hb_state[hb] == HB_DECODING));
     a_one_user :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (ram_wr_sel[hb] & ram_rd_en[hb]) == '0);
     a_fill_decode_apart :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || srst_r)
       !((|ram_wr_sel[hb]) && (rd_hb == HB_W'(hb) || (rd_two && rd_hb + 1'b1 == HB_W'(hb)))
         && (o_hb_state[hb] == HB_DECODING)));
   end
   a_no_desc_in_reset :
-  assert property (@(posedge i_clk) !i_srst || !o_desc_valid);
+  assert property (@(posedge i_clk) !srst_r || !o_desc_valid);
 `endif
 
 endmodule

@@ -7,7 +7,7 @@ module cpd_dbuf
 (
     input  logic                                        i_clk,
     input  logic                                        i_rst_n,
-    input  logic                                        i_srst,
+    input  logic                                        i_srst_nxt,
     input  logic                                        i_dec_wr_en,
     input  logic                                        i_dec_wr_buf,
     input  rate_e                                       i_dec_rate,
@@ -40,6 +40,19 @@ module cpd_dbuf
   localparam int BIT_CNT_W = 15;
 
   // ---------------------------------------------------------------------------
+  // Soft reset copy
+  // ---------------------------------------------------------------------------
+  logic srst_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      srst_r <= 1'b0;
+    end else begin
+      srst_r <= i_srst_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Ownership
   // ---------------------------------------------------------------------------
   logic [DBUFS-1:0] owned_r;
@@ -52,7 +65,7 @@ module cpd_dbuf
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       owned_r <= '0;
-    end else if (i_srst) begin
+    end else if (srst_r) begin
       owned_r <= owned_r & i_dbuf_hold & ~release_bits;
     end else begin
       if (i_take) begin
@@ -210,7 +223,7 @@ module cpd_dbuf
   assign op_en = drain_active && (op_mask != '0);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
+    if (!i_rst_n || srst_r) begin
       drain_run_r <= 1'b0;
       drain_cnt_r <= '0;
     end else if (i_dec_wr_en) begin
@@ -249,7 +262,7 @@ module cpd_dbuf
   logic [    DBUFS-1:0] drain_busy;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
+    if (!i_rst_n || srst_r) begin
       merge_valid_r <= 1'b0;
       wr_valid_r    <= 1'b0;
     end else begin
@@ -308,7 +321,7 @@ module cpd_dbuf
   assign rd_last  = rd_addr_r == pass_words - DB_ADDR_W'(1);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
+    if (!i_rst_n || srst_r) begin
       pass_wait_r <= 1'b0;
       rd_run_r    <= 1'b0;
       crc_buf_r   <= 1'b0;
@@ -345,7 +358,7 @@ module cpd_dbuf
   logic        [     WORD_W-1:0] crc_bits;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
+    if (!i_rst_n || srst_r) begin
       ld_valid_r <= 1'b0;
       ld_last_r  <= 1'b0;
       wd_valid_r <= 1'b0;
@@ -366,7 +379,7 @@ module cpd_dbuf
   assign crc_bits = (wd_data_r ^ pn_next[WORD_W-1:0]) & mask_below(left_crc_r);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
+    if (!i_rst_n || srst_r) begin
       o_crc_busy <= 1'b0;
       o_crc_done <= 1'b0;
       o_crc_ok   <= 1'b0;
@@ -482,33 +495,33 @@ module cpd_dbuf
   end
 
   a_take_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst_r)
     i_take |-> !owned_r[i_take_idx]);
   a_release_owned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst_r)
     i_dbuf_release |-> owned_r[i_dbuf_release_idx]);
   a_crc_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) i_crc_start |-> !o_crc_busy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst_r) i_crc_start |-> !o_crc_busy);
   a_crc_buf_owned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst_r)
     i_crc_start |-> owned_r[i_crc_buf]);
   a_dec_buf_owned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst_r)
     i_dec_wr_en |-> owned_r[i_dec_wr_buf]);
   a_flush_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) i_dec_wr_en |-> !drain_run_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst_r) i_dec_wr_en |-> !drain_run_r);
   a_words_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) drain_run_r |-> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst_r) drain_run_r |-> $stable(
       i_dec_wr_data
   ));
   a_one_reader :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) $onehot0(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst_r) $onehot0(
       {drain_rd[0], crc_rd[0], out_rd[0]}
   ) && $onehot0(
       {drain_rd[1], crc_rd[1], out_rd[1]}
   ));
   a_merge_no_hazard :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst_r)
     op_en |-> !((merge_valid_r && (merge_addr_r == op_addr) && (merge_buf_r == drain_buf))
              || (wr_valid_r && (wr_addr_r == op_addr) && (wr_buf_r == drain_buf))));
   a_out_sequential :

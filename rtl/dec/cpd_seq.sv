@@ -7,7 +7,7 @@ module cpd_seq
 (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
-    input  logic                       i_srst,
+    input  logic                       i_srst_nxt,
     input  logic                       i_desc_valid,
     input  cw_desc_t                   i_desc,
     output logic                       o_desc_ready,
@@ -53,6 +53,19 @@ module cpd_seq
   localparam int RES_PTR_W = $clog2(RES_DEPTH);
 
   // ---------------------------------------------------------------------------
+  // Soft reset copy
+  // ---------------------------------------------------------------------------
+  logic srst_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      srst_r <= 1'b0;
+    end else begin
+      srst_r <= i_srst_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Result queue
   // ---------------------------------------------------------------------------
   dec_result_t                 res_mem_r    [RES_DEPTH];
@@ -69,7 +82,7 @@ module cpd_seq
   assign o_res       = res_mem_r[res_rd_ptr_r];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
+    if (!i_rst_n || srst_r) begin
       res_wr_ptr_r <= '0;
       res_rd_ptr_r <= '0;
       res_count_r  <= '0;
@@ -131,7 +144,7 @@ module cpd_seq
   assign stop_early = crc_wait_r && (crc_seen_r ? crc_ok_r : i_crc_ok);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
+    if (!i_rst_n || srst_r) begin
       state_r      <= ST_IDLE;
       dbuf_r       <= 1'b0;
       iter_r       <= ITER_W'(1);
@@ -225,7 +238,7 @@ module cpd_seq
   // Phase commands
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
+    if (!i_rst_n || srst_r) begin
       o_sel_outer <= 1'b0;
     end else if (state_r == ST_OUTER_START) begin
       o_sel_outer <= 1'b1;
@@ -282,7 +295,7 @@ module cpd_seq
   assign fin_push = fin_pend_r && i_crc_done;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
+    if (!i_rst_n || srst_r) begin
       fin_pend_r <= 1'b0;
     end else if (state_r == ST_CRC_START) begin
       fin_pend_r <= 1'b1;
@@ -312,27 +325,27 @@ module cpd_seq
   assign unused_desc = ^{desc_r.hb, desc_r.two_half};
 
   a_res_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst_r)
     res_push |-> (res_count_r != (RES_PTR_W + 1)'(RES_DEPTH)) || res_pop);
   a_desc_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) o_desc_ready |-> i_desc_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst_r) o_desc_ready |-> i_desc_valid);
   a_inner_done_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst_r)
     i_inner_done |-> (state_r == ST_INNER));
   a_outer_done_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst_r)
     i_outer_done |-> (state_r == ST_OUTER));
   a_iter_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst_r)
     (state_r != ST_IDLE) |-> (iter_r != '0) && (iter_r <= ITER_W'(MAX_ITER)));
   a_final_pass_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst_r)
     (o_crc_start && (state_r != ST_CRC_START)) |-> !fin_pend_r);
   a_final_push_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst_r)
     fin_push |-> (state_r != ST_RESULT));
   a_hb_free_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) o_hb_free |=> !o_hb_free);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst_r) o_hb_free |=> !o_hb_free);
 `endif
 
 endmodule

@@ -8,7 +8,7 @@ module cpd_ingest
 (
     input  logic                                  i_clk,
     input  logic                                  i_rst_n,
-    input  logic                                  i_srst,
+    input  logic                                  i_srst_nxt,
     input  logic     [ FE_LANES-1:0]              i_fe_valid,
     input  logic     [ FE_LANES-1:0][   TS_W-1:0] i_fe_ts,
     input  logic     [    WIN_W-1:0]              i_win_num,
@@ -45,6 +45,19 @@ module cpd_ingest
   } win_info_t;
 
   // ---------------------------------------------------------------------------
+  // Soft reset copy
+  // ---------------------------------------------------------------------------
+  logic srst_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      srst_r <= 1'b0;
+    end else begin
+      srst_r <= i_srst_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Input registers
   // ---------------------------------------------------------------------------
   logic [FE_LANES-1:0]           fe_valid_r;
@@ -52,7 +65,7 @@ module cpd_ingest
   logic [   WIN_W-1:0]           win_num_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
+    if (!i_rst_n || srst_r) begin
       fe_valid_r <= '0;
     end else begin
       fe_valid_r <= i_fe_valid;
@@ -99,7 +112,7 @@ module cpd_ingest
   logic      [         3:0]                  win_err_count_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
+    if (!i_rst_n || srst_r) begin
       lane_valid_r    <= '0;
       info_b_r.active <= 1'b0;
       info_b_r.stop   <= 1'b0;
@@ -167,7 +180,7 @@ module cpd_ingest
   logic      [   DONE_W-1:0]                  done_c_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst || flush) begin
+    if (!i_rst_n || srst_r || flush) begin
       bin_count_r     <= '0;
       info_c_r.active <= 1'b0;
       info_c_r.stop   <= 1'b0;
@@ -266,7 +279,7 @@ module cpd_ingest
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst || flush) begin
+    if (!i_rst_n || srst_r || flush) begin
       open_count_r  <= '0;
       open_tsum_r   <= '0;
       carry_count_r <= '0;
@@ -293,7 +306,7 @@ module cpd_ingest
   logic                                stop_d_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst || flush) begin
+    if (!i_rst_n || srst_r || flush) begin
       done_d_r <= '0;
       stop_d_r <= 1'b0;
     end else begin
@@ -324,7 +337,7 @@ module cpd_ingest
   cpd_ingest_pack u_pack (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_clear     (i_srst || flush),
+      .i_clear     (srst_r || flush),
       .i_slot_done (done_d_r),
       .i_slot_data (data_d_r),
       .i_slot_first(first_d_r),
@@ -343,21 +356,21 @@ module cpd_ingest
 `ifndef SYNTHESIS
   // No event lands past the slot after the open slot
   a_no_late_event :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst_r)
     info_c_r.active |-> ((bin_count_r >> (BIN_COUNT_W * (int'(done_c_r) + 2))) == '0));
 
   a_done_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst_r)
     info_c_r.active |-> (int'(done_c_r) <= WIN_SLOTS));
 
   // An open slot collects the events of one window at most
   a_open_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst_r)
     int'(open_count_r) <= FE_LANES);
 
   // A window that reaches the carried slot has completed 7 slots
   a_carry_short :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst_r)
     (info_c_r.active && (carry_count_nxt != '0)) |-> (int'(done_c_r) == 7));
 `endif
 

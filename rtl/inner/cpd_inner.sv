@@ -10,7 +10,7 @@ module cpd_inner
 ) (
     input  logic                                                        i_clk,
     input  logic                                                        i_rst_n,
-    input  logic                                                        i_srst,
+    input  logic                                                        i_srst_nxt,
     input  logic                                                        i_start,
     input  m_code_e                                                     i_m_code,
     input  logic                                                        i_first_iter,
@@ -27,6 +27,19 @@ module cpd_inner
     output logic          [LLR_BANKS-1:0][LLR_LANES-1:0][LLR_ROW_W-1:0] o_llr_wr_row,
     output logic          [LLR_BANKS-1:0][LLR_LANES-1:0][    LLR_W-1:0] o_llr_wr_data
 );
+
+  // ---------------------------------------------------------------------------
+  // Soft reset copy
+  // ---------------------------------------------------------------------------
+  logic srst_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      srst_r <= 1'b0;
+    end else begin
+      srst_r <= i_srst_nxt;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Phase control and window schedule
@@ -52,7 +65,7 @@ module cpd_inner
   cpd_inner_schedule u_schedule (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_srst         (i_srst),
+      .i_srst         (srst_r),
       .i_start        (i_start),
       .i_m_code       (i_m_code),
       .i_first_iter   (i_first_iter),
@@ -117,7 +130,7 @@ module cpd_inner
     ) u_engine (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
-        .i_srst         (i_srst),
+        .i_srst_nxt     (i_srst_nxt),
         .i_clear        (clear),
         .i_m_code       (m_code),
         .i_first_iter   (first_iter),
@@ -217,7 +230,7 @@ module cpd_inner
   // every request takes a cycle on the way, and the phase ends a cycle later
   // to let its last write land.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
+    if (!i_rst_n || srst_r) begin
       o_llr_rd_en <= '0;
       o_llr_wr_en <= '0;
       wr_last_r   <= 1'b0;
@@ -268,14 +281,14 @@ module cpd_inner
   end
 
   a_rd_clash :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) !rd_clash);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst_r) !rd_clash);
   a_wr_clash :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) !wr_clash);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst_r) !wr_clash);
   a_last_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst_r)
       !(rd_req[ENGINES-1][0].en && rd_req[ENGINES-1][0].next));
   a_mode_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst_r)
       i_start |-> (16 << int'(i_m_code)) <= MAX_M);
 `endif
 

@@ -10,7 +10,7 @@ module cpd_inner_engine
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
-    input  logic                          i_srst,
+    input  logic                          i_srst_nxt,
     input  logic                          i_clear,
     input  m_code_e                       i_m_code,
     input  logic                          i_first_iter,
@@ -51,9 +51,21 @@ module cpd_inner_engine
   localparam logic ODD_ENGINE = ENGINE[0];
   localparam logic LAST_ENGINE = (ENGINE == ENGINES - 1);
 
+  // ---------------------------------------------------------------------------
+  // Soft reset copy
+  // ---------------------------------------------------------------------------
+  logic srst_r;
   logic flush;
 
-  assign flush = !i_rst_n || i_srst;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      srst_r <= 1'b0;
+    end else begin
+      srst_r <= i_srst_nxt;
+    end
+  end
+
+  assign flush = !i_rst_n || srst_r;
 
   // ---------------------------------------------------------------------------
   // Mode

@@ -8,7 +8,7 @@ module cpd_outer
 (
     input  logic                                                       i_clk,
     input  logic                                                       i_rst_n,
-    input  logic                                                       i_srst,
+    input  logic                                                       i_srst_nxt,
     input  logic                                                       i_start,
     input  rate_e                                                      i_rate,
     input  logic                                                       i_first_iter,
@@ -34,6 +34,19 @@ module cpd_outer
   localparam logic [SM_W-1:0] SM_KNOWN = SM_W'(SM_KNOWN_NEG);
 
   typedef logic [ENGINES-1:0][POS-1:0][BANK_W-1:0] bank_map_t;
+
+  // ---------------------------------------------------------------------------
+  // Soft reset copy
+  // ---------------------------------------------------------------------------
+  logic srst_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      srst_r <= 1'b0;
+    end else begin
+      srst_r <= i_srst_nxt;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Phase control and stage pipeline
@@ -70,7 +83,7 @@ module cpd_outer
   cpd_outer_schedule u_schedule (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_srst         (i_srst),
+      .i_srst         (srst_r),
       .i_start        (i_start),
       .i_rate         (i_rate),
       .i_first_iter   (i_first_iter),
@@ -107,7 +120,7 @@ module cpd_outer
   assign rate13 = (rate == RATE_1_3);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
+    if (!i_rst_n || srst_r) begin
       dbuf_r <= 1'b0;
     end else if (load) begin
       dbuf_r <= i_dbuf;
@@ -164,7 +177,7 @@ module cpd_outer
   assign fwd_keep = keep_of(addr_valid, odd_cycle, rate13, rate23);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
+    if (!i_rst_n || srst_r) begin
       o_llr_rd_en <= '0;
     end else begin
       for (int b = 0; b < LLR_BANKS; b++) begin
@@ -208,7 +221,7 @@ module cpd_outer
     always_ff @(posedge i_clk) begin
       route_bank_d[k] <= route_bank_d[k-1];
       route_odd_d[k]  <= route_odd_d[k-1];
-      if (!i_rst_n || i_srst) begin
+      if (!i_rst_n || srst_r) begin
         route_keep_d[k] <= '0;
       end else begin
         route_keep_d[k] <= route_keep_d[k-1];
@@ -327,7 +340,7 @@ module cpd_outer
   // Decision words
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
+    if (!i_rst_n || srst_r) begin
       o_dec_wr_en <= 1'b0;
     end else begin
       o_dec_wr_en <= dec_flush;
@@ -394,7 +407,7 @@ module cpd_outer
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
+    if (!i_rst_n || srst_r) begin
       o_llr_wr_en <= '0;
     end else begin
       for (int b = 0; b < LLR_BANKS; b++) begin

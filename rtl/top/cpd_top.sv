@@ -44,6 +44,7 @@ module cpd_top
   // Control
   // ---------------------------------------------------------------------------
   logic                             srst;
+  logic                             srst_nxt;
   logic        [    TIMEBASE_W-1:0] timebase;
   logic        [               3:0] evt_count;
   logic        [               3:0] win_err_count;
@@ -136,6 +137,7 @@ module cpd_top
       .o_axis_tlast      (o_axis_tlast),
       .o_axis_tuser      (o_axis_tuser),
       .o_srst            (srst),
+      .o_srst_nxt        (srst_nxt),
       .o_timebase        (timebase),
       .i_evt_count       (evt_count),
       .i_win_err_count   (win_err_count),
@@ -212,7 +214,7 @@ module cpd_top
   cpd_ingest u_ingest (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_srst         (srst),
+      .i_srst_nxt     (srst_nxt),
       .i_fe_valid     (i_fe_valid),
       .i_fe_ts        (i_fe_ts),
       .i_win_num      (timebase[WIN_W-1:0]),
@@ -232,7 +234,7 @@ module cpd_top
   cpd_track u_track (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_srst       (srst),
+      .i_srst_nxt   (srst_nxt),
       .i_timebase   (timebase),
       .i_ft_en      (ft_en),
       .i_ft_rate    (ft_rate),
@@ -278,7 +280,7 @@ module cpd_top
     cpd_acq u_acq (
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
-        .i_srst        (srst),
+        .i_srst_nxt    (srst_nxt),
         .i_fe_valid    (i_fe_valid),
         .i_fe_ts       (i_fe_ts),
         .i_timebase    (timebase),
@@ -335,7 +337,7 @@ module cpd_top
   ) u_cwbuf (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_srst         (srst),
+      .i_srst_nxt     (srst_nxt),
       .i_beat         (beat),
       .i_fm_en        (fm_en),
       .i_fm_mode      (fm_mode),
@@ -375,7 +377,7 @@ module cpd_top
   cpd_chest u_chest (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_srst     (srst),
+      .i_srst_nxt (srst_nxt),
       .i_beat     (est_beat),
       .i_cw_first (est_first),
       .i_cw_last  (est_last),
@@ -415,7 +417,7 @@ module cpd_top
   cpd_seq u_seq (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_srst            (srst),
+      .i_srst_nxt        (srst_nxt),
       .i_desc_valid      (desc_valid),
       .i_desc            (desc),
       .o_desc_ready      (desc_ready),
@@ -471,7 +473,7 @@ module cpd_top
   ) u_inner (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_srst       (srst),
+      .i_srst_nxt   (srst_nxt),
       .i_start      (inner_start),
       .i_m_code     (inner_m_code),
       .i_first_iter (inner_first_iter),
@@ -492,7 +494,7 @@ module cpd_top
   cpd_outer u_outer (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_srst       (srst),
+      .i_srst_nxt   (srst_nxt),
       .i_start      (outer_start),
       .i_rate       (outer_rate),
       .i_first_iter (outer_first_iter),
@@ -534,7 +536,7 @@ module cpd_top
   cpd_dbuf u_dbuf (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_srst            (srst),
+      .i_srst_nxt        (srst_nxt),
       .i_dec_wr_en       (dec_wr_en),
       .i_dec_wr_buf      (dec_wr_buf),
       .i_dec_rate        (outer_rate),
@@ -579,6 +581,39 @@ module cpd_top
   ) || !$past(
       i_rst_n, 2
   )) || (evt_count == '0 && win_err_count == '0));
+
+  // Every unit's soft reset copy follows the register of cpd_ctl
+  localparam int SRST_COPIES = 9 + ENGINES;
+
+  logic [    ENGINES-1:0] engine_srst;
+  logic                   acq_srst;
+  logic [SRST_COPIES-1:0] srst_copies;
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_engine_srst
+    assign engine_srst[e] = u_inner.g_engine[e].u_engine.srst_r;
+  end
+
+  if (EN_ACQ != 0) begin : g_acq_srst
+    assign acq_srst = g_acq.u_acq.srst_r;
+  end else begin : g_no_acq_srst
+    assign acq_srst = srst;
+  end
+
+  assign srst_copies = {
+    u_ingest.srst_r,
+    u_track.srst_r,
+    acq_srst,
+    u_chest.srst_r,
+    u_cwbuf.srst_r,
+    u_inner.srst_r,
+    engine_srst,
+    u_outer.srst_r,
+    u_seq.srst_r,
+    u_dbuf.srst_r
+  };
+
+  a_srst_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) srst_copies == {SRST_COPIES{srst}});
 
   // Soft reset: no codeword taken and no record started
   a_no_take_in_srst :

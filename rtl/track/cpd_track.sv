@@ -8,7 +8,7 @@ module cpd_track
 (
     input  logic                                     i_clk,
     input  logic                                     i_rst_n,
-    input  logic                                     i_srst,
+    input  logic                                     i_srst_nxt,
     input  logic     [  TIMEBASE_W-1:0]              i_timebase,
     input  logic                                     i_ft_en,
     input  logic     [       NCO_W-1:0]              i_ft_rate,
@@ -50,6 +50,19 @@ module cpd_track
   localparam logic [NCO_W-1:0] RATE_SPAN = NCO_W'(13421);
 
   // ---------------------------------------------------------------------------
+  // Soft reset copy
+  // ---------------------------------------------------------------------------
+  logic srst_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      srst_r <= 1'b0;
+    end else begin
+      srst_r <= i_srst_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Armed start
   // ---------------------------------------------------------------------------
   logic                  ft_pending_r;
@@ -63,7 +76,7 @@ module cpd_track
   assign preset = i_acq_preset && !i_ft_en && !fire;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst || !i_ft_en) begin
+    if (!i_rst_n || srst_r || !i_ft_en) begin
       ft_pending_r <= 1'b0;
     end else if (i_ft_arm) begin
       ft_pending_r <= 1'b1;
@@ -252,7 +265,7 @@ module cpd_track
   assign stop = i_burst_stop && !fired_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
+    if (!i_rst_n || srst_r) begin
       fired_r <= 1'b0;
     end else begin
       fired_r <= fire;
@@ -260,7 +273,7 @@ module cpd_track
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
+    if (!i_rst_n || srst_r) begin
       win_r         <= '0;
       win_r.flush   <= 1'b1;
       sym_tag_r     <= LEADIN_TAG;
@@ -324,7 +337,7 @@ module cpd_track
   // The payload length is reset, because a frame that ends for want of a mode
   // still copies it into the window after the last pad symbol.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
+    if (!i_rst_n || srst_r) begin
       payload_data_r  <= FRAME_DATA;
       payload_shift_r <= '0;
     end else if (mode_take) begin
@@ -350,7 +363,7 @@ module cpd_track
   cpd_track_loop u_loop (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_clear          (i_srst || loop_clear),
+      .i_clear          (srst_r || loop_clear),
       .i_stats_en       (!win_r.flush),
       .i_slot_valid     (i_slot_valid),
       .i_slot_count     (i_slot_count),
@@ -382,20 +395,20 @@ module cpd_track
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_rate_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst_r)
     fire |-> ((ft_rate_r >= RATE_NOMINAL - RATE_SPAN) && (ft_rate_r <= RATE_NOMINAL + RATE_SPAN)));
 
   // The step keeps every window between 7 and 9 slots
   a_done_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst_r)
     win_r.active |-> ((int'(done_nxt) >= 7) && (int'(done_nxt) <= WIN_SLOTS)));
 
   a_symbol_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst_r)
     (win_r.active && wrap) |-> (pos_nxt[NCO_W-1:NCO_FRAC_W] < SLOT_IDX_W'(WIN_SLOTS)));
 
   a_stale_correction :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst_r)
     (win_r.active && corr_valid) |-> ((corr_target - sym_tag_r) <= SYM_TAG_W'(LOOP_DELAY)));
 `endif
 
