@@ -467,7 +467,7 @@ margin of the RTL runs was within 0.03 of that of the reference.
 Ports
 -----
 
-The ports of cpd_acq are listed below, apart from i_clk, i_rst_n, i_srst
+The ports of cpd_acq are listed below, apart from i_clk, i_rst_n, i_srst_nxt
 and the settings above.
 
 =============== ===== ========================================================

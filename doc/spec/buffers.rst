@@ -264,15 +264,15 @@ the abort comes in the cycle of o_cw_accept, the codeword is kept and the
 abort finds no partial codeword. An abort outside a payload only cancels a
 payload that is about to start.
 
-While i_srst is set, cpd_cwbuf is held in its reset state. Every half-buffer
-is FREE, the pointers return to H0, no descriptor is offered, a pending
-estimate is dropped and the header search restarts. Only the burst number
-is kept. RAM contents are not cleared.
+While its copy of the soft reset is set, cpd_cwbuf is held in its reset
+state. Every half-buffer is FREE, the pointers return to H0, no descriptor
+is offered, a pending estimate is dropped and the header search restarts.
+Only the burst number is kept. RAM contents are not cleared.
 
 Ports
 -----
 
-cpd_cwbuf has the ports listed below, besides i_clk, i_rst_n and i_srst.
+cpd_cwbuf has the ports listed below, besides i_clk, i_rst_n and i_srst_nxt.
 The port widths use the package constants.
 
 =================== ==== ====================== ==================================

@@ -148,7 +148,7 @@ at the input of cpd_cwbuf.
 Ports
 -----
 
-cpd_chest has the ports listed below, besides i_clk, i_rst_n and i_srst.
+cpd_chest has the ports listed below, besides i_clk, i_rst_n and i_srst_nxt.
 Its inputs come from cpd_cwbuf and its outputs go back to it.
 
 =============== ====== ========================= =============================

@@ -13,11 +13,13 @@ properties of its own. The RTL properties are clocked assertions of one
 expression, so the Verilator testbenches check them as concurrent assertions
 in every unit and top-level test. A harness states its own properties and
 helper invariants as immediate assertions, which hold in every state after
-the first reset. ``make formal`` runs every proof, prints its engine, mode,
-depth, result and run time, and fails when any proof is not a pass, an
-undecided or timed-out proof included. Each proof is stopped after 300
-seconds (``FORMAL_TIMEOUT``), and ``FORMAL_JOBS`` proofs run at a time (1 by
-default, since a prove run takes two solver processes).
+the first reset. The soft reset enters a harness as a free next state on
+i_srst_nxt, as at the unit ports, and a harness that holds two units asserts
+that their copies of it are equal. ``make formal`` runs every proof, prints
+its engine, mode, depth, result and run time, and fails when any proof is
+not a pass, an undecided or timed-out proof included. Each proof is stopped
+after 300 seconds (``FORMAL_TIMEOUT``), and ``FORMAL_JOBS`` proofs run at a
+time (1 by default, since a prove run takes two solver processes).
 
 Proofs
 ------

@@ -9,7 +9,7 @@ module cpd_cwbuf_formal
 ) (
     input logic                                       i_clk,
     input logic                                       i_rst_n,
-    input logic                                       i_srst,
+    input logic                                       i_srst_nxt,
     input beat_t                                      i_beat,
     input logic                                       i_fm_en,
     input mode_t                                      i_fm_mode,
@@ -24,6 +24,11 @@ module cpd_cwbuf_formal
     input logic          [  EST_W-1:0]                i_est_nb
 );
 
+  // Soft reset as the units see it, their copy of the free next state
+  logic srst;
+
+  assign srst = u_cwbuf.srst_r;
+
   // ---------------------------------------------------------------------------
   // Design
   // ---------------------------------------------------------------------------
@@ -37,7 +42,7 @@ module cpd_cwbuf_formal
   ) u_cwbuf (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_srst         (i_srst),
+      .i_srst_nxt     (i_srst_nxt),
       .i_beat         (i_beat),
       .i_fm_en        (i_fm_en),
       .i_fm_mode      (i_fm_mode),
@@ -100,7 +105,7 @@ module cpd_cwbuf_formal
   assign cw_done = est_beat.valid && est_last;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
+    if (!i_rst_n || srst) begin
       held_r    <= 1'b0;
       pending_r <= 1'b0;
     end else begin
@@ -190,70 +195,70 @@ module cpd_cwbuf_formal
   end
 
   a_walk :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) walk_ok);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst) walk_ok);
   a_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst)
     held_r == (u_cwbuf.u_alloc.decoding_count != '0));
   a_pending_mirror :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst)
     (pending_r == u_cwbuf.u_alloc.pend_r) && (cw_done == u_cwbuf.u_fill.o_done));
   a_one_decoding :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst)
     (u_cwbuf.u_alloc.decoding_count == '0) || (u_cwbuf.u_alloc.decoding_count
                                                == (u_cwbuf.u_alloc.two_r[u_cwbuf.u_alloc.free_ptr_r] ? 3'd2 : 3'd1)));
   a_filling_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst)
     u_cwbuf.u_alloc.filling_count == live_halves + pend_halves + done_halves);
   a_live_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst)
     !u_cwbuf.u_fill.live_r || (u_cwbuf.u_alloc.state_r[first_hb] == HB_FILLING
                                && u_cwbuf.u_alloc.alloc_ptr_r == first_hb + HB_W'(live_halves)));
   a_live_pair :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst)
     !u_cwbuf.u_fill.live_r || ((u_cwbuf.u_alloc.two_r[first_hb] == u_cwbuf.u_fill.two_r)
                                && (!u_cwbuf.u_fill.second_r || !u_cwbuf.u_alloc.two_r[second_hb])));
   a_live_started :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst)
     !(u_cwbuf.u_fill.live_r && (u_cwbuf.u_fill.cw_first || u_cwbuf.u_fill.dropping_r
                                  || !u_cwbuf.u_fill.active_r)));
   a_live_second :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst)
     !u_cwbuf.u_fill.second_r || (u_cwbuf.u_fill.live_r && second_hb == first_hb + 1'b1));
   a_second_due :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst)
     u_cwbuf.u_fill.second_r == (u_cwbuf.u_fill.live_r && second_due));
   a_second_only_two :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst)
     !u_cwbuf.u_fill.second_r || u_cwbuf.u_fill.two_r);
   a_pend_filling :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst)
     !u_cwbuf.u_alloc.pend_r || (u_cwbuf.u_alloc.state_r[pend_hb] == HB_FILLING
                                 && u_cwbuf.u_alloc.two_r[pend_hb] == u_cwbuf.u_alloc.pend_desc_r.two_half));
   a_done_filling :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst)
     !u_cwbuf.u_fill.o_done || (u_cwbuf.u_alloc.state_r[done_hb] == HB_FILLING
                                && u_cwbuf.u_alloc.two_r[done_hb] == u_cwbuf.u_fill.o_done_two));
   a_pend_position :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst)
     !u_cwbuf.u_alloc.pend_r || (pend_hb == oldest_filling));
   a_done_position :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst)
     !u_cwbuf.u_fill.o_done || (done_hb == oldest_filling + HB_W'(pend_halves)));
   a_live_position :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst)
     !u_cwbuf.u_fill.live_r || (first_hb == oldest_filling + HB_W'(pend_halves + done_halves)));
   a_beat_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst)
     u_cwbuf.u_fill.seg_beat_r < segment_beats(
       u_cwbuf.u_fill.mode_r.m_code, u_cwbuf.u_fill.seg_r[0]
   ));
   a_word_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst)
     int'(u_cwbuf.u_fill.word_addr_r) < cb_half_depth(
       MAX_M
   ));
   a_write_target :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst)
     !u_cwbuf.u_fill.o_wr_en
     || (u_cwbuf.u_alloc.state_r[u_cwbuf.u_fill.o_wr_hb] inside {HB_FILLING, HB_FREE}));
 

@@ -12,7 +12,7 @@ module cpd_dbuf_own_formal
     localparam int GAP_W           = 6
 ) (
     input logic                               i_clk,
-    input logic                               i_srst,
+    input logic                               i_srst_nxt,
     input logic                               i_desc_valid,
     input cw_desc_t                           i_desc,
     input logic                               i_es_en,
@@ -26,6 +26,11 @@ module cpd_dbuf_own_formal
     input logic                               i_axis_tready,
     input logic                               i_crc_ok
 );
+
+  // Soft reset as the units see it, their copy of the free next state
+  logic srst;
+
+  assign srst = u_seq.srst_r;
 
   // ---------------------------------------------------------------------------
   // Reset in the first cycle only
@@ -94,7 +99,7 @@ module cpd_dbuf_own_formal
   cpd_seq u_seq (
       .i_clk             (i_clk),
       .i_rst_n           (rst_n),
-      .i_srst            (i_srst),
+      .i_srst_nxt        (i_srst_nxt),
       .i_desc_valid      (i_desc_valid),
       .i_desc            (i_desc),
       .o_desc_ready      (),
@@ -129,7 +134,7 @@ module cpd_dbuf_own_formal
   cpd_dbuf u_dbuf (
       .i_clk             (i_clk),
       .i_rst_n           (rst_n),
-      .i_srst            (i_srst),
+      .i_srst_nxt        (i_srst_nxt),
       .i_dec_wr_en       (i_dec_wr_en),
       .i_dec_wr_buf      (outer_dbuf),
       .i_dec_rate        (outer_rate),
@@ -156,7 +161,7 @@ module cpd_dbuf_own_formal
   cpd_ctl_out u_out (
       .i_clk           (i_clk),
       .i_rst_n         (rst_n),
-      .i_srst          (i_srst),
+      .i_srst          (srst),
       .i_head_valid    (i_head_valid),
       .i_head          (i_head),
       .o_pop           (pop),
@@ -193,7 +198,7 @@ module cpd_dbuf_own_formal
   logic [GAP_W-1:0] gap_r;
 
   always_ff @(posedge i_clk) begin
-    if (!rst_n || i_srst) begin
+    if (!rst_n || srst) begin
       inner_run_r <= 1'b0;
       outer_run_r <= 1'b0;
       gap_r       <= '1;
@@ -359,6 +364,13 @@ module cpd_dbuf_own_formal
   always_ff @(posedge i_clk) begin
     if (rst_n) begin
       a_invariants : assert (inv_ok);
+    end
+  end
+
+  // Both units hold the same soft reset copy
+  always_ff @(posedge i_clk) begin
+    if (rst_n) begin
+      a_srst_copies : assert (u_dbuf.srst_r == srst);
     end
   end
 

@@ -8,7 +8,7 @@ module cpd_ingest_flow_formal
 (
     input logic                i_clk,
     input logic                i_rst_n,
-    input logic                i_srst,
+    input logic                i_srst_nxt,
     input logic                i_load,
     input logic    [NCO_W-1:0] i_load_phase,
     input logic                i_stop,
@@ -18,6 +18,11 @@ module cpd_ingest_flow_formal
     input logic                i_next_emit,
     input field_e              i_field
 );
+
+  // Soft reset as the units see it, their copy of the free next state
+  logic srst;
+
+  assign srst = u_ingest.srst_r;
 
   // Step limits of the timing chapter, with and without a phase correction
   localparam logic [NCO_W-1:0] STEP_MIN = 32'h07EF_8B93;
@@ -96,7 +101,7 @@ module cpd_ingest_flow_formal
   end
 
   always_ff @(posedge i_clk) begin
-    if (!rst_n || i_srst) begin
+    if (!rst_n || srst) begin
       win_r       <= '0;
       win_r.flush <= 1'b1;
       done_r      <= '0;
@@ -148,7 +153,7 @@ module cpd_ingest_flow_formal
   cpd_ingest u_ingest (
       .i_clk          (i_clk),
       .i_rst_n        (rst_n),
-      .i_srst         (i_srst),
+      .i_srst_nxt     (i_srst_nxt),
       .i_fe_valid     ('0),
       .i_fe_ts        ('0),
       .i_win_num      (timebase_r[WIN_W-1:0]),

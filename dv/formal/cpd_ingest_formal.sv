@@ -8,7 +8,7 @@ module cpd_ingest_formal
 (
     input logic                               i_clk,
     input logic                               i_rst_n,
-    input logic                               i_srst,
+    input logic                               i_srst_nxt,
     input logic  [    FE_LANES-1:0]           i_fe_valid,
     input logic  [    FE_LANES-1:0][TS_W-1:0] i_fe_ts,
     input logic                               i_ft_en,
@@ -29,6 +29,11 @@ module cpd_ingest_formal
     input logic  [       NCO_W-1:0]           i_acq_phase,
     input logic                               i_acq_frame
 );
+
+  // Soft reset as the units see it, their copy of the free next state
+  logic srst;
+
+  assign srst = u_ingest.srst_r;
 
   localparam logic [NCO_W-1:0] RATE_NOMINAL = NCO_W'(SLOTS_PER_CYCLE << NCO_FRAC_W);
   localparam logic [NCO_W-1:0] RATE_SPAN = NCO_W'(13421);
@@ -87,7 +92,7 @@ module cpd_ingest_formal
   cpd_track u_track (
       .i_clk        (i_clk),
       .i_rst_n      (rst_n),
-      .i_srst       (i_srst),
+      .i_srst_nxt   (i_srst_nxt),
       .i_timebase   (timebase_r),
       .i_ft_en      (i_ft_en),
       .i_ft_rate    (i_ft_rate),
@@ -123,7 +128,7 @@ module cpd_ingest_formal
   cpd_ingest u_ingest (
       .i_clk          (i_clk),
       .i_rst_n        (rst_n),
-      .i_srst         (i_srst),
+      .i_srst_nxt     (i_srst_nxt),
       .i_fe_valid     (i_fe_valid),
       .i_fe_ts        (i_fe_ts),
       .i_win_num      (timebase_r[WIN_W-1:0]),
@@ -152,7 +157,7 @@ module cpd_ingest_formal
   logic [ WIN_SLOTS-1:0][BIN_COUNT_W-1:0] c_bins;
   logic [EBUF_PTR_W-1:0]                  pack_fill;
 
-  assign ingest_on = rst_n && !i_srst;
+  assign ingest_on = rst_n && !srst;
   assign pack_on   = rst_n && !u_ingest.u_pack.i_clear;
   assign c_active  = u_ingest.info_c_r.active;
   assign c_done    = u_ingest.done_c_r;
@@ -213,6 +218,13 @@ module cpd_ingest_formal
       h_data_len : assert (!win.active || win_lengths);
       h_position : assert (!win.active || (win.pos[NCO_W-1:NCO_FRAC_W] < win.sym_len));
       h_done : assert ((u_track.done_r == '0) || done_ok);
+    end
+  end
+
+  // Both units hold the same soft reset copy
+  always_ff @(posedge i_clk) begin
+    if (rst_n) begin
+      a_srst_copies : assert (u_track.srst_r == srst);
     end
   end
 

@@ -8,7 +8,7 @@ module cpd_inner_alpha_formal
 (
     input logic                                                    i_clk,
     input logic                                                    i_rst_n,
-    input logic                                                    i_srst,
+    input logic                                                    i_srst_nxt,
     input logic                                                    i_start,
     input m_code_e                                                 i_m_code,
     input logic                                                    i_first_iter,
@@ -17,10 +17,15 @@ module cpd_inner_alpha_formal
     input logic          [LLR_BANKS-1:0][LLR_LANES-1:0][LLR_W-1:0] i_llr_rd_data
 );
 
+  // Soft reset as the units see it, their copy of the free next state
+  logic srst;
+
+  assign srst = u_inner.srst_r;
+
   cpd_inner u_inner (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_srst       (i_srst),
+      .i_srst_nxt   (i_srst_nxt),
       .i_start      (i_start),
       .i_m_code     (i_m_code),
       .i_first_iter (i_first_iter),
@@ -76,7 +81,7 @@ module cpd_inner_alpha_formal
   assign rd_addr = u_inner.u_alpha.i_rd_addr;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
+    if (!i_rst_n || srst) begin
       needed_r <= '0;
     end else begin
       if (rd_en) needed_r[rd_addr] <= 1'b0;
@@ -85,9 +90,9 @@ module cpd_inner_alpha_formal
   end
 
   a_extra_write_unneeded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) wr_en || !needed_r[wr_addr]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst) wr_en || !needed_r[wr_addr]);
   a_read_needed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) !rd_en || needed_r[rd_addr]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || srst) !rd_en || needed_r[rd_addr]);
 
   // ---------------------------------------------------------------------------
   // Helper invariants

@@ -7,7 +7,7 @@ module cpd_take_formal
 (
     input logic                  i_clk,
     input logic                  i_rst_n,
-    input logic                  i_srst,
+    input logic                  i_srst_nxt,
     input logic                  i_desc_valid,
     input cw_desc_t              i_desc,
     input logic                  i_es_en,
@@ -20,6 +20,11 @@ module cpd_take_formal
     input logic                  i_crc_ok
 );
 
+  // Soft reset as the units see it, their copy of the free next state
+  logic srst;
+
+  assign srst = u_seq.srst_r;
+
   logic desc_ready;
   logic res_valid;
   logic dec_busy;
@@ -27,7 +32,7 @@ module cpd_take_formal
   cpd_seq u_seq (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_srst            (i_srst),
+      .i_srst_nxt        (i_srst_nxt),
       .i_desc_valid      (i_desc_valid),
       .i_desc            (i_desc),
       .o_desc_ready      (desc_ready),
@@ -76,6 +81,6 @@ module cpd_take_formal
   // count buffer proof this bounds the take of a full half-buffer to 0 cycles.
   a_take_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(i_desc_valid && !i_srst && !dec_busy && (|i_dbuf_free) && !res_valid) || desc_ready);
+    !(i_desc_valid && !srst && !dec_busy && (|i_dbuf_free) && !res_valid) || desc_ready);
 
 endmodule

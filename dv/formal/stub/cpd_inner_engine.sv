@@ -12,7 +12,7 @@ module cpd_inner_engine
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
-    input  logic                          i_srst,
+    input  logic                          i_srst_nxt,
     input  logic                          i_clear,
     input  m_code_e                       i_m_code,
     input  logic                          i_first_iter,
@@ -40,7 +40,7 @@ module cpd_inner_engine
 );
 
   logic unused;
-  assign unused = ^{i_clk, i_rst_n, i_srst, i_clear, i_m_code, i_first_iter, i_metric, i_odd,
+  assign unused = ^{i_clk, i_rst_n, i_srst_nxt, i_clear, i_m_code, i_first_iter, i_metric, i_odd,
                     i_fwd, i_bwd, i_cb_rd_data, i_rd_own, i_rd_next, i_wb_rd_data,
                     i_alpha_rd_data, i_alpha_prev, i_beta_next, ENGINE};
 

@@ -35,7 +35,7 @@ module tb_acq;
   logic     [ACQ_SYNC_WIN_W-1:0]              sync_window;
   logic                                       mode_valid;
   mode_t                                      mode;
-  logic                                       srst;
+  logic                                       srst_nxt;
   logic                                       burst_stop;
 
   // ---------------------------------------------------------------------------
@@ -67,7 +67,7 @@ module tb_acq;
   cpd_ingest u_ingest (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
-      .i_srst         (srst),
+      .i_srst_nxt     (srst_nxt),
       .i_fe_valid     (fe_valid),
       .i_fe_ts        (fe_ts),
       .i_win_num      (timebase[WIN_W-1:0]),
@@ -87,7 +87,7 @@ module tb_acq;
   cpd_track u_track (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
-      .i_srst       (srst),
+      .i_srst_nxt   (srst_nxt),
       .i_timebase   (timebase),
       .i_ft_en      (1'b0),
       .i_ft_rate    ('0),
@@ -123,7 +123,7 @@ module tb_acq;
   cpd_acq u_dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
-      .i_srst        (srst),
+      .i_srst_nxt    (srst_nxt),
       .i_fe_valid    (fe_valid),
       .i_fe_ts       (fe_ts),
       .i_timebase    (timebase),
@@ -253,7 +253,7 @@ module tb_acq;
     mode.m_code       = m_code_e'(mcode);
     mode.count_minus1 = CW_COUNT_W'(count - 1);
     mode_valid        = 1'b0;
-    srst              = 1'b0;
+    srst_nxt          = 1'b0;
     enable            = 1'b0;
     fe_valid          = '0;
     fe_ts             = '0;
@@ -311,7 +311,8 @@ module tb_acq;
         );
       end
       mode_valid = (field == FIELD_HEADER);
-      srst       = (resets[1] > 0) && (t >= resets[0]) && (t < resets[0] + resets[1]);
+      // The units register their soft reset, so it is driven a cycle ahead
+      srst_nxt   = (resets[1] > 0) && (t + 1 >= resets[0]) && (t + 1 < resets[0] + resets[1]);
       rst_n      = !((resets[3] > 0) && (t >= resets[2]) && (t < resets[2] + resets[3]));
       @(posedge clk);
       #0.5;

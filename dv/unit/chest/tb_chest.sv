@@ -9,6 +9,7 @@ module tb_chest;
 
   logic                      clk;
   logic                      rst_n;
+  logic                      srst_nxt;
   logic                      srst;
   beat_t                     beat;
   logic                      cw_first;
@@ -22,7 +23,7 @@ module tb_chest;
   cpd_chest u_dut (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
-      .i_srst     (srst),
+      .i_srst_nxt (srst_nxt),
       .i_beat     (beat),
       .i_cw_first (cw_first),
       .i_cw_last  (cw_last),
@@ -35,6 +36,9 @@ module tb_chest;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
+
+  // The unit registers its soft reset, so srst is the cycle it is in reset
+  always @(posedge clk) srst <= srst_nxt;
 
   // ---------------------------------------------------------------------------
   // Expected estimates
@@ -109,6 +113,7 @@ module tb_chest;
     checked  = 0;
     cycle    = 0;
     rst_n    = 1'b0;
+    srst_nxt = 1'b0;
     srst     = 1'b0;
     beat     = '0;
     cw_first = 1'b0;
@@ -130,12 +135,12 @@ module tb_chest;
     cw_last    <= 1'b1;
     @(posedge clk);
     beat.valid <= 1'b0;
-    repeat (3) @(posedge clk);
-    srst <= 1'b1;
+    repeat (2) @(posedge clk);
+    srst_nxt <= 1'b1;
     void'(last_cycles.pop_front());
     @(posedge clk);
-    srst <= 1'b0;
-    repeat (EST_LAT + 4) @(posedge clk);
+    srst_nxt <= 1'b0;
+    repeat (EST_LAT + 5) @(posedge clk);
 
     if (!$feof(expected_file)) begin
       $display("FAIL: estimates missing after %0d", checked);

@@ -7,7 +7,7 @@ module cpd_ctl_dec_stub
 (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
-    input  logic                          i_srst,
+    input  logic                          i_srst_nxt,
     // Results
     output logic                          o_res_valid,
     output dec_result_t                   o_res,
@@ -71,11 +71,19 @@ module cpd_ctl_dec_stub
 
   assign o_dec_busy = decoding;
 
+  // Soft reset copy, as in the decoder units
+  logic srst_r;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) srst_r <= 1'b0;
+    else srst_r <= i_srst_nxt;
+  end
+
   // ---------------------------------------------------------------------------
   // Decode and deliver in order
   // ---------------------------------------------------------------------------
   always @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
+    if (!i_rst_n || srst_r) begin
       jobs.delete();
       decoding    <= 1'b0;
       o_res_valid <= 1'b0;

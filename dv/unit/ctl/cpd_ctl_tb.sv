@@ -87,6 +87,7 @@ module cpd_ctl_tb
   logic [63:0] tdata;
 
   logic srst;
+  logic srst_nxt;
   logic [31:0] timebase;
   logic [3:0] evt_count = '0;
   logic [3:0] win_err_count = '0;
@@ -159,6 +160,7 @@ module cpd_ctl_tb
       .o_axis_tlast      (tlast),
       .o_axis_tuser      (tuser),
       .o_srst            (srst),
+      .o_srst_nxt        (srst_nxt),
       .o_timebase        (timebase),
       .i_evt_count       (evt_count),
       .i_win_err_count   (win_err_count),
@@ -252,7 +254,7 @@ module cpd_ctl_tb
   cpd_ctl_dec_stub u_dec (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
-      .i_srst       (srst),
+      .i_srst_nxt   (srst_nxt),
       .o_res_valid  (res_valid),
       .o_res        (res),
       .i_res_ready  (res_ready),

@@ -17,9 +17,13 @@ module tb_cwbuf;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
+  // The unit registers its soft reset, so srst is the cycle it is in reset
+  always @(posedge clk) srst <= srst_nxt;
+
   // ---------------------------------------------------------------------------
   // Design
   // ---------------------------------------------------------------------------
+  logic                                            srst_nxt;
   logic                                            srst;
   beat_t                                           beat;
   logic                                            fm_en;
@@ -61,7 +65,7 @@ module tb_cwbuf;
   ) u_cwbuf (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
-      .i_srst         (srst),
+      .i_srst_nxt     (srst_nxt),
       .i_beat         (beat),
       .i_fm_en        (fm_en),
       .i_fm_mode      (fm_mode),
@@ -101,7 +105,7 @@ module tb_cwbuf;
   cpd_chest u_chest (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
-      .i_srst     (srst),
+      .i_srst_nxt (srst_nxt),
       .i_beat     (est_beat),
       .i_cw_first (est_first),
       .i_cw_last  (est_last),
@@ -300,6 +304,8 @@ module tb_cwbuf;
     int           srst_bit;
     int           start_bit;
     string        leftover;
+    int           line;
+    int           srst_column   [$];
 
     errors      = 0;
     events_seen = 0;
@@ -307,6 +313,7 @@ module tb_cwbuf;
     busy        = 1'b0;
     cycle       = 0;
     rst_n       = 1'b0;
+    srst_nxt    = 1'b0;
     srst        = 1'b0;
     beat        = '0;
     abort       = 1'b0;
@@ -325,6 +332,31 @@ module tb_cwbuf;
       $fatal(1, "FAIL: case files missing in %s", dir);
     end
     void'($fscanf(settings_file, "%d %d %d %d", stall_until, hold16, hold, expected_takes));
+
+    // The units register their soft reset, so the reset bit of each line is
+    // driven a cycle ahead of it
+    while ($fscanf(
+        stim_file,
+        "%d %d %d %d %h %h %d %d %h %d %d\n",
+        valid,
+        field,
+        sym_first,
+        sym_last,
+        guard,
+        word,
+        abort_bit,
+        fm_bit,
+        fm_word,
+        srst_bit,
+        start_bit
+    ) == 11) begin
+      srst_column.push_back(srst_bit);
+    end
+    $fclose(stim_file);
+    stim_file = $fopen({dir, "/stim.txt"}, "r");
+    if (srst_column.size() > 0 && srst_column[0] != 0)
+      $fatal(1, "FAIL: soft reset in the first line");
+    line = 0;
 
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -352,14 +384,15 @@ module tb_cwbuf;
       abort          <= abort_bit[0];
       fm_en          <= fm_bit[0];
       fm_mode        <= fm_word;
-      srst           <= srst_bit[0];
+      srst_nxt       <= (line + 1 < srst_column.size()) && (srst_column[line+1] != 0);
       start_force    <= start_bit[0];
+      line++;
       @(posedge clk);
       cycle <= cycle + 1;
     end
     beat.valid  <= 1'b0;
     abort       <= 1'b0;
-    srst        <= 1'b0;
+    srst_nxt    <= 1'b0;
     start_force <= 1'b0;
     while (busy || takes < expected_takes) begin
       @(posedge clk);

@@ -15,12 +15,16 @@ module tb_dec;
   // otherwise let them through at time 0, before the case list is read.
   logic i_clk;
   logic i_rst_n = 1'b0;
+  logic srst_nxt = 1'b0;
   logic srst = 1'b0;
 
   initial begin
     i_clk = 1'b0;
     forever #1 i_clk = ~i_clk;
   end
+
+  // The units register their soft reset, so srst is the cycle they are in it
+  always @(posedge i_clk) srst <= srst_nxt;
 
   // ---------------------------------------------------------------------------
   // Design
@@ -86,7 +90,7 @@ module tb_dec;
   cpd_seq u_seq (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_srst            (srst),
+      .i_srst_nxt        (srst_nxt),
       .i_desc_valid      (desc_valid),
       .i_desc            (desc),
       .o_desc_ready      (desc_ready),
@@ -121,7 +125,7 @@ module tb_dec;
   cpd_outer u_outer (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_srst       (srst),
+      .i_srst_nxt   (srst_nxt),
       .i_start      (outer_start),
       .i_rate       (outer_rate),
       .i_first_iter (outer_first),
@@ -160,7 +164,7 @@ module tb_dec;
   cpd_dbuf u_dbuf (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_srst            (srst),
+      .i_srst_nxt        (srst_nxt),
       .i_dec_wr_en       (dec_wr_en),
       .i_dec_wr_buf      (dec_wr_buf),
       .i_dec_rate        (outer_rate),
@@ -451,11 +455,11 @@ module tb_dec;
     string list;
     string item;
     int    pos;
-    errors  = 0;
-    cycle   = 0;
+    errors = 0;
+    cycle = 0;
     hb_frees = 0;
     takes_seen = 0;
-    srst    = 1'b0;
+    srst_nxt = 1'b0;
     i_rst_n = 1'b0;
     if (!$value$plusargs("cases=%s", list)) begin
       $fatal(1, "no +cases= given");

@@ -13,6 +13,7 @@ module tb_seq;
   logic clk;
   logic rst_n;
   logic srst;
+  logic srst_nxt;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -53,7 +54,7 @@ module tb_seq;
   cpd_seq u_seq (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
-      .i_srst            (srst),
+      .i_srst_nxt        (srst_nxt),
       .i_desc_valid      (desc_valid),
       .i_desc            (desc),
       .o_desc_ready      (desc_ready),
@@ -190,6 +191,16 @@ module tb_seq;
   int srst_left;
   int srst_done      [   PHASES];
   int srst_after_end;
+
+  // The unit registers its soft reset, so the decision to reset is taken in
+  // the middle of the cycle before and drives srst_nxt ahead of srst
+  bit srst_fire;
+
+  always @(negedge clk) begin
+    srst_fire = rst_n && srst_left == 0 && armed >= 0 && in_phase(armed) && $urandom_range(3) == 0;
+  end
+
+  assign srst_nxt = srst_fire || (srst_left > 1);
 
   task automatic fail(string text);
     $display("ERROR: cycle %0d %s", cycle, text);
@@ -359,7 +370,7 @@ module tb_seq;
       if (armed < 0) begin
         for (int p = 0; p < PHASES; p++)
         if (srst_done[p] == 0 && offered >= 9 + 10 * p && armed < 0) armed <= p;
-      end else if (in_phase(armed) && $urandom_range(3) == 0) begin
+      end else if (srst_fire) begin
         srst_done[armed]++;
         armed      <= -1;
         srst       <= 1'b1;

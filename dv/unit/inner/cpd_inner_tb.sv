@@ -20,7 +20,7 @@ module cpd_inner_tb
 
   logic clk;
   logic rst_n;
-  logic srst;
+  logic srst_nxt;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -49,7 +49,7 @@ module cpd_inner_tb
   ) u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
-      .i_srst       (srst),
+      .i_srst_nxt   (srst_nxt),
       .i_start      (start),
       .i_m_code     (m_code),
       .i_first_iter (first_iter),
@@ -300,10 +300,13 @@ module cpd_inner_tb
     @(negedge clk);
     start  = 1'b0;
     m_code = case_code;
-    repeat (delay) @(negedge clk);
-    srst = 1'b1;
+    // The unit registers its soft reset, so it is driven a cycle ahead
+    if (delay < 1) $fatal(1, "ERROR soft reset %0d cycles after the start", delay);
+    repeat (delay - 1) @(negedge clk);
+    srst_nxt = 1'b1;
     @(negedge clk);
-    srst = 1'b0;
+    srst_nxt = 1'b0;
+    @(negedge clk);
     if (busy || done || |cb_rd_en || |llr_rd_en || |llr_wr_en) begin
       $display("ERROR soft reset after %0d cycles: busy %0b, requests still active", delay, busy);
       errors++;
@@ -317,7 +320,7 @@ module cpd_inner_tb
   // ---------------------------------------------------------------------------
   initial begin
     errors     = 0;
-    srst       = 1'b0;
+    srst_nxt   = 1'b0;
     start      = 1'b0;
     first_iter = 1'b0;
     m_code     = M_16;

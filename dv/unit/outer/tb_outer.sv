@@ -12,7 +12,7 @@ module tb_outer;
 
   logic i_clk;
   logic i_rst_n;
-  logic srst;
+  logic srst_nxt;
 
   initial begin
     i_clk = 1'b0;
@@ -42,7 +42,7 @@ module tb_outer;
   cpd_outer u_dut (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_srst       (srst),
+      .i_srst_nxt   (srst_nxt),
       .i_start      (start),
       .i_rate       (rate),
       .i_first_iter (first_iter),
@@ -256,10 +256,13 @@ module tb_outer;
     dbuf       = 1'b0;
     @(negedge i_clk);
     start = 1'b0;
-    repeat (delay) @(negedge i_clk);
-    srst = 1'b1;
+    // The unit registers its soft reset, so it is driven a cycle ahead
+    if (delay < 1) $fatal(1, "soft reset %0d cycles after the start", delay);
+    repeat (delay - 1) @(negedge i_clk);
+    srst_nxt = 1'b1;
     @(negedge i_clk);
-    srst = 1'b0;
+    srst_nxt = 1'b0;
+    @(negedge i_clk);
     if (busy || done || |rd_en || |wr_en || dec_wr_en) begin
       $display("ERROR: soft reset after %0d cycles: busy %0b, requests still active", delay,
                busy);
@@ -276,7 +279,7 @@ module tb_outer;
 
     errors     = 0;
     start      = 1'b0;
-    srst       = 1'b0;
+    srst_nxt   = 1'b0;
     rate       = RATE_1_3;
     first_iter = 1'b0;
     dbuf       = 1'b0;

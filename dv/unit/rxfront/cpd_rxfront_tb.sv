@@ -35,7 +35,7 @@ module cpd_rxfront_tb;
   // ---------------------------------------------------------------------------
   logic     [    FE_LANES-1:0]              fe_valid;
   logic     [    FE_LANES-1:0][   TS_W-1:0] fe_ts;
-  logic                                     srst;
+  logic                                     srst_nxt;
   logic                                     ft_en;
   logic                                     acq_preset;
   logic                                     acq_frame;
@@ -74,7 +74,7 @@ module cpd_rxfront_tb;
   cpd_ingest u_ingest (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
-      .i_srst         (srst),
+      .i_srst_nxt     (srst_nxt),
       .i_fe_valid     (fe_valid),
       .i_fe_ts        (fe_ts),
       .i_win_num      (timebase[WIN_W-1:0]),
@@ -94,7 +94,7 @@ module cpd_rxfront_tb;
   cpd_track u_track (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
-      .i_srst       (srst),
+      .i_srst_nxt   (srst_nxt),
       .i_timebase   (timebase),
       .i_ft_en      (ft_en),
       .i_ft_rate    (ft_rate),
@@ -224,6 +224,7 @@ module cpd_rxfront_tb;
     int           mcode;
     int           mask;
     int           ctl;
+    logic         srst_column  [       $];
     logic  [31:0] arm_rate;
     logic  [31:0] arm_phase;
     logic  [31:0] arm_start;
@@ -286,7 +287,7 @@ module cpd_rxfront_tb;
     mode.m_code     = m_code_e'(mcode);
     fe_valid        = '0;
     fe_ts           = '0;
-    srst            = 1'b0;
+    srst_nxt        = 1'b0;
     ft_en           = (ft_en_cfg != 0);
     acq_preset      = 1'b0;
     acq_frame       = 1'b0;
@@ -313,6 +314,33 @@ module cpd_rxfront_tb;
     repeat (4) @(posedge clk);
     #0.5;
     rst_n = 1'b1;
+
+    // The units register their soft reset, so its bit is read a line ahead
+    fd = $fopen({dir, "/cycles.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/cycles.txt", dir);
+    for (int t = 0; t < ncycles; t++) begin
+      rc = $fscanf(
+          fd,
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h",
+          mask,
+          ts[0],
+          ts[1],
+          ts[2],
+          ts[3],
+          ts[4],
+          ts[5],
+          ts[6],
+          ts[7],
+          ctl,
+          arm_rate,
+          arm_phase,
+          arm_start
+      );
+      if (rc != 13) $fatal(1, "short cycles.txt at line %0d", t);
+      srst_column.push_back((ctl & CTL_SRST) != 0);
+    end
+    $fclose(fd);
+    if (ncycles > 0 && srst_column[0]) $fatal(1, "soft reset in the first line of cycles.txt");
 
     // One line of cycles.txt per cycle, time base equal to the line number
     fd = $fopen({dir, "/cycles.txt"}, "r");
@@ -353,7 +381,7 @@ module cpd_rxfront_tb;
       ft_start   = arm_start;
       mode_valid = (ctl & CTL_MODE) != 0;
       burst_stop = (ctl & CTL_STOP) != 0;
-      srst       = (ctl & CTL_SRST) != 0;
+      srst_nxt   = (t + 1 < ncycles) && srst_column[t+1];
       acq_preset = (ctl & CTL_PRESET) != 0;
       acq_frame  = (ctl & CTL_FRAME) != 0;
       rst_n      = (ctl & CTL_RST) == 0;

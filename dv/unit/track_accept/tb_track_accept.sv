@@ -66,7 +66,7 @@ module tb_track_accept;
   cpd_ingest u_ingest (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
-      .i_srst         (1'b0),
+      .i_srst_nxt     (1'b0),
       .i_fe_valid     (fe_valid),
       .i_fe_ts        (fe_ts),
       .i_win_num      (timebase[WIN_W-1:0]),
@@ -86,7 +86,7 @@ module tb_track_accept;
   cpd_track u_track (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
-      .i_srst       (1'b0),
+      .i_srst_nxt   (1'b0),
       .i_timebase   (timebase),
       .i_ft_en      (ft_en),
       .i_ft_rate    (ft_rate),
@@ -122,7 +122,7 @@ module tb_track_accept;
   cpd_acq u_acq (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
-      .i_srst        (1'b0),
+      .i_srst_nxt    (1'b0),
       .i_fe_valid    (fe_valid),
       .i_fe_ts       (fe_ts),
       .i_timebase    (timebase),
