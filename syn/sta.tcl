@@ -70,16 +70,47 @@ foreach corner $corners {
   puts "$corner setup [worst_slack $corner max all all] hold [worst_slack $corner min all all]"
 }
 
-# Resets. The soft reset copies are the register of cpd_ctl and the register
-# at the boundary of every unit and inner engine, found by their output nets.
-# The copies of a unit run start at its i_srst_nxt port, and those of cpd_ctl
-# end at its o_srst_nxt port as well.
-set srst_nets [get_nets -quiet -hierarchical {*srst_r *u_srst?active_r}]
+# -----------------------------------------------------------------------------
+# Resets
+# -----------------------------------------------------------------------------
+# The soft reset copies are the register of cpd_ctl and the register at the
+# boundary of every unit and inner engine. They are found from their output
+# nets, back through an inverter or buffer where the mapping put one behind
+# the register. The paths into the copies start at i_srst_nxt in a unit run,
+# and those of cpd_ctl also end at its o_srst_nxt port.
+set registers {}
+foreach register [all_registers -cells] {
+  dict set registers [get_full_name $register] 1
+}
+
+proc driving_register {pin registers} {
+  for {set level 0} {$level < 4} {incr level} {
+    set cell [get_cells -of_objects $pin]
+    if {[dict exists $registers [get_full_name $cell]]} {
+      return $cell
+    }
+    set inputs [get_pins -quiet -of_objects $cell -filter {direction == input}]
+    if {[llength $inputs] != 1} {
+      return {}
+    }
+    set pin [get_pins -quiet -of_objects [get_nets -of_objects $inputs] \
+               -filter {direction == output}]
+    if {[llength $pin] != 1} {
+      return {}
+    }
+  }
+  return {}
+}
+
 set srst_regs {}
-if {[llength $srst_nets] > 0} {
-  set srst_drivers [get_pins -quiet -of_objects $srst_nets -filter {direction == output}]
-  if {[llength $srst_drivers] > 0} {
-    set srst_regs [get_cells -of_objects $srst_drivers]
+foreach net [get_nets -quiet -hierarchical {*srst_r *u_srst?active_r}] {
+  foreach driver [get_pins -quiet -of_objects $net -filter {direction == output}] {
+    set register [driving_register $driver $registers]
+    if {[llength $register] == 0} {
+      puts "Error: no register drives [get_full_name $net]"
+    } else {
+      lappend srst_regs $register
+    }
   }
 }
 set srst_ends [concat $srst_regs [get_ports -quiet o_srst_nxt]]
