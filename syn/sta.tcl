@@ -76,7 +76,8 @@ foreach corner $corners {
 # The soft reset copies are the register of cpd_ctl and the register at the
 # boundary of every unit and inner engine. They are found from their output
 # nets, back through an inverter or buffer where the mapping put one behind
-# the register. The paths into the copies start at i_srst_nxt in a unit run,
+# the register. A flattened cpd_ctl names the net of its register after its
+# o_srst port. The paths into the copies start at i_srst_nxt in a unit run,
 # and those of cpd_ctl also end at its o_srst_nxt port.
 set registers {}
 foreach register [all_registers -cells] {
@@ -103,8 +104,11 @@ proc driving_register {pin registers} {
 }
 
 set srst_regs {}
-foreach net [get_nets -quiet -hierarchical {*srst_r *u_srst?active_r}] {
+foreach net [get_nets -quiet -hierarchical {*srst_r *u_srst?active_r o_srst}] {
   foreach driver [get_pins -quiet -of_objects $net -filter {direction == output}] {
+    if {[get_property [get_cells -of_objects $driver] is_hierarchical]} {
+      continue
+    }
     set register [driving_register $driver $registers]
     if {[llength $register] == 0} {
       puts "Error: no register drives [get_full_name $net]"
