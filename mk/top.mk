@@ -174,6 +174,61 @@ TESTS         += $(addprefix test-top-,$(TOP_LIVE_SCENARIOS))
 $(foreach name,$(TOP_LIVE_SCENARIOS),$(eval $(call top_scenario,$(name))))
 
 # -----------------------------------------------------------------------------
+# A burst after a burst's end
+# -----------------------------------------------------------------------------
+# A burst of one codeword at M = 16 ends at its declared length and a second
+# burst follows after a gap of 0 to 5,000 windows. Both must give exactly
+# their codeword records, with the second as burst 1, and STATUS.STATE must
+# read SEARCH every 32 cycles from the end of each burst to the next preset
+# and for 2,000 cycles after the last. The two directed- cases place the
+# bursts at the windows of two seen failures. make top-burst-end runs drawn
+# cases of the same kind outside CI, for example
+# make top-burst-end BURST_END_SEEDS="1 2 3" BURST_END_JOBS=2.
+TOP_BURST_END_SCENARIOS := burst-end-directed-a burst-end-directed-b burst-end-gap0 burst-end-gap200 \
+                           burst-end-gap2000 burst-end-gap6100 burst-end-gap12000 burst-end-gap40000
+
+TOP_SCENARIOS += $(TOP_BURST_END_SCENARIOS)
+TESTS         += $(addprefix test-top-,$(TOP_BURST_END_SCENARIOS))
+
+.PHONY: $(addprefix test-top-,$(TOP_BURST_END_SCENARIOS))
+
+$(foreach name,$(TOP_BURST_END_SCENARIOS),$(eval $(call top_scenario,$(name))))
+
+# Drawn cases: link, rates, gap and lead from dv/model/cpd_model/burstend.py,
+# each summarized with its time in seconds as top-random does
+BURST_END_SEEDS   ?= 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16
+BURST_END_JOBS    ?= 1
+BURST_END_MODEL   := PYTHONPATH=dv/model OMP_NUM_THREADS=1 $(PYTHON) -m cpd_model.burstend
+BURST_END_SUMMARY := $(TOP_BUILD)/burst-end-summary.txt
+
+.PHONY: top-burst-end $(addprefix test-top-burst-end-,$(BURST_END_SEEDS))
+
+define top_burst_end
+test-top-burst-end-$(1):
+	@mkdir -p $(TOP_BUILD)/burst-end-$(1)
+	$(BURST_END_MODEL) --seed $(1) --out $(TOP_BUILD)/burst-end-$(1)
+	$$(MAKE) --no-print-directory $(TOP_BUILD)/sim_default/cpd_tb_top
+	$$(SIM_RUN) $(TOP_BUILD)/sim_default/cpd_tb_top $$$$(cat $(TOP_BUILD)/burst-end-$(1)/plusargs.txt) \
+	  > $(TOP_BUILD)/burst-end-$(1)/sim.log 2>&1; \
+	  status=$$$$?; grep -E 'simrun|MEASURE|MISMATCH|ERROR|WATCHDOG|TEST|expected|actual' \
+	  $(TOP_BUILD)/burst-end-$(1)/sim.log | head -60; \
+	  test $$$$status -eq 0 && grep -q '^TEST PASSED' $(TOP_BUILD)/burst-end-$(1)/sim.log
+endef
+
+$(foreach seed,$(BURST_END_SEEDS),$(eval $(call top_burst_end,$(seed))))
+
+top-burst-end:
+	@mkdir -p $(TOP_BUILD)
+	$(MAKE) --no-print-directory $(TOP_BUILD)/sim_default/cpd_tb_top
+	@printf '%s\n' $(BURST_END_SEEDS) | xargs -P $(BURST_END_JOBS) -I{} sh -c \
+	  'start=$$(date +%s); \
+	   $(MAKE) --no-print-directory test-top-burst-end-{} > $(TOP_BUILD)/burst-end-{}.log 2>&1 \
+	   && result=pass || result=FAIL; \
+	   echo "test-top-burst-end-{}: $$result $$(( $$(date +%s) - start )) s"' \
+	  | tee $(BURST_END_SUMMARY)
+	@! grep -q FAIL $(BURST_END_SUMMARY)
+
+# -----------------------------------------------------------------------------
 # Constrained-random scenarios
 # -----------------------------------------------------------------------------
 # Each seed draws a legal case with dv/model/cpd_model/randcase.py when the

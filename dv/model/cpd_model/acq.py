@@ -4,12 +4,13 @@
 
 import copy
 import hashlib
-from dataclasses import dataclass
+from dataclasses import dataclass, field
 
 import numpy as np
 
 from . import code
 from . import photon
+from . import records
 from . import regs
 from . import rx
 from . import top
@@ -322,6 +323,7 @@ class Followed:
     news:          int
     last_activity: int
     states:        list
+    presets:       list = field(default_factory=list)
 
 
 def follow(scenario, stream, events, specs, settings, fold_start, limit, restart_delay, log):
@@ -340,6 +342,7 @@ def follow(scenario, stream, events, specs, settings, fold_start, limit, restart
     states = []
     watching = None
     syncs = misses = news = 0
+    presets = []
     while True:
         watch_end = None
         if watching is not None:
@@ -360,6 +363,7 @@ def follow(scenario, stream, events, specs, settings, fold_start, limit, restart
             f" {preset.rate:08x} phase {preset.phase:08x} S {preset.signal} S1"
             f" {preset.first_signal} B {preset.background} Y {preset.threshold}"
             f" new {int(preset.new)} fold {preset.fold_start}")
+        presets.append(preset)
         if states and states[-1][1] == STATE_SEARCH and states[-1][0] + STATE_MARGIN > \
                 preset.window:
             states.pop()
@@ -410,7 +414,7 @@ def follow(scenario, stream, events, specs, settings, fold_start, limit, restart
         else:
             states.append((frame.stop_cycle + STATE_MARGIN, STATE_SEARCH))
             fold_start = frame.stop_cycle + DESCRIPTOR_DELAY + 1 + restart_delay
-    return Followed(frames, controller, syncs, misses, news, last_activity, states)
+    return Followed(frames, controller, syncs, misses, news, last_activity, states, presets)
 
 
 def outcome(followed):
@@ -497,6 +501,7 @@ def run_live_epoch(scenario, epoch, specs):
 
     expected, truth, stats = scenario.assemble(epoch, followed_specs, followed_sent, view,
                                                frames, controller)
+    burst_end_checks(scenario, result, expected, stats)
     stats["events"] = int(stream.cycles.size)
     stats["win_errors"] = int(bad.sum()) if bad is not None else 0
     stats["bursts"] = len(frames)
@@ -534,6 +539,8 @@ def live_commands(scenario, epoch, settings, stats):
              f"at {case.get('enable_cycle', ENABLE_CYCLE)}",
              f"wr {top.REG_CTRL:03x} {ctrl | top.CTRL_SRST:08x} 0"]
     states = stats["states"] if case.get("state_reads") else []
+    if "search_reads" in stats:
+        states = sorted(states + stats["search_reads"])
     if states:
         cmds.append("# burst state after the presets that give no frame, and after header errors")
     for cycle, state in states:
@@ -557,3 +564,59 @@ def live_commands(scenario, epoch, settings, stats):
     for name in ("CW_DECODED", "CRC_PASSED", "DEC_BUSY"):
         cmds.append(f"show {name} {top.counter(name):03x}")
     return cmds
+
+
+# -----------------------------------------------------------------------------
+# Bursts that end at their declared length
+# -----------------------------------------------------------------------------
+# Reads of STATUS.STATE over the time with no burst followed, that is from the
+# end of each frame to the preset of the next, and for search_after cycles
+# after the last one.
+SEARCH_STEP  = 32
+SEARCH_AFTER = 2000
+
+
+def search_reads(case, frames):
+    step = case.get("search_step", SEARCH_STEP)
+    reads = []
+    for number, frame in enumerate(frames):
+        low = frame.stop_cycle + STATE_MARGIN
+        if number + 1 < len(frames):
+            high = frames[number + 1].preset.window - STATE_MARGIN
+        else:
+            high = frame.stop_cycle + case.get("search_after", SEARCH_AFTER)
+        reads += [(cycle, STATE_SEARCH) for cycle in range(low, high + 1, step)]
+    return reads
+
+
+def burst_end_checks(scenario, result, expected, stats):
+    """Outcome that the specification gives for the case, against the model's own.
+
+    spec_presets, spec_counts and spec_records state what the sent bursts
+    must give, so that a model that follows a preset of its own fails here
+    rather than setting the expected values.
+    """
+    case = scenario.case
+    wanted = case.get("spec_presets")
+    if wanted is not None and len(result.presets) != wanted:
+        windows = ", ".join(str(preset.window) for preset in result.presets)
+        raise SystemExit(f"{scenario.name}: the model presets in windows {windows}, the sent"
+                         f" bursts give {wanted} presets")
+    names = {"SYNCS": "syncs", "BURSTS": "bursts", "SYNC_MISSES": "misses",
+             "HDR_FAILED": "hdr_failed", "TRUNCATED": "truncated"}
+    for name, value in case.get("spec_counts", {}).items():
+        model = result.syncs if name == "SYNCS" else \
+            result.misses if name == "SYNC_MISSES" else \
+            len(result.frames) if name == "BURSTS" else stats[names[name]]
+        if model != value:
+            raise SystemExit(f"{scenario.name}: the model gives CNT_{name} {model}, the sent"
+                             f" bursts give {value}")
+    wanted = case.get("spec_records")
+    if wanted is not None:
+        got = [[record.burst_num, record.cw_num] if record.rec_type == records.REC_CODEWORD
+               else [record.burst_num, record.cw_num, record.rec_type] for record in expected]
+        if got != wanted:
+            raise SystemExit(f"{scenario.name}: the model gives records {got}, the sent bursts"
+                             f" give {wanted}")
+    if case.get("search_reads"):
+        stats["search_reads"] = search_reads(case, result.frames)

@@ -45,6 +45,8 @@ class Burst:
     pulse:      np.ndarray
     gap_before: int = 0
     marks:      dict = field(default_factory=dict)
+    ns:         float = None
+    ppm:        float = None
 
 
 @dataclass
@@ -61,11 +63,15 @@ class Stream:
 # -----------------------------------------------------------------------------
 # Transmitter slot clock
 # -----------------------------------------------------------------------------
-def slot_starts(link, first_tick, slots):
-    """Tick time of every transmitter slot boundary, slots + 1 values."""
+def slot_starts(link, first_tick, slots, ppm=None):
+    """Tick time of every transmitter slot boundary, slots + 1 values.
+
+    ppm, when given, holds the rate offset of every slot in place of link.ppm.
+    """
     index = np.arange(slots, dtype=np.float64)
     seconds = index * TICKS_PER_SLOT / TICKS_PER_CYCLE / CLOCK_HZ
-    epsilon = (link.ppm + link.drift_ppm_s * seconds) * 1e-6
+    offset = link.ppm if ppm is None else ppm
+    epsilon = (offset + link.drift_ppm_s * seconds) * 1e-6
     length = TICKS_PER_SLOT / (1.0 + epsilon)
     starts = np.empty(slots + 1)
     starts[0] = first_tick
@@ -96,8 +102,17 @@ def generate(bursts, link, rng, first_tick, tail_slots=256, lead_slots=0):
         position += int(np.sum(burst.sym_slots))
     total_slots = position + tail_slots
 
+    # A burst with its own rate offset keeps it from the start of its gap to
+    # the start of the next gap.
+    slot_ppm = None
+    if any(burst.ppm is not None for burst in bursts):
+        slot_ppm = np.full(total_slots, float(link.ppm))
+        for burst, first in zip(bursts, burst_first):
+            if burst.ppm is not None:
+                slot_ppm[first - burst.gap_before:] = burst.ppm
+
     # slot clock, anchored so that the lead starts lead_slots before first_tick
-    starts = slot_starts(link, 0.0, total_slots)
+    starts = slot_starts(link, 0.0, total_slots, slot_ppm)
     starts += first_tick - starts[lead_slots]
 
     # signal pulses
@@ -107,7 +122,13 @@ def generate(bursts, link, rng, first_tick, tail_slots=256, lead_slots=0):
         keep = pulses >= 0
         pulse_global.append(sym_start[keep] + pulses[keep])
     pulse_global = np.concatenate(pulse_global) if pulse_global else np.zeros(0, np.int64)
-    photons = stats.poisson.rvs(link.ns, size=pulse_global.size, random_state=rng)
+    if any(burst.ns is not None for burst in bursts):
+        level = np.concatenate([np.full(int(np.count_nonzero(np.asarray(burst.pulse) >= 0)),
+                                        link.ns if burst.ns is None else burst.ns)
+                                for burst in bursts])
+        photons = stats.poisson.rvs(level, random_state=rng)
+    else:
+        photons = stats.poisson.rvs(link.ns, size=pulse_global.size, random_state=rng)
     owner = np.repeat(pulse_global, photons)
     length = starts[owner + 1] - starts[owner]
     offset = 0.5 + (rng.random(owner.size) - 0.5) * link.pulse_width

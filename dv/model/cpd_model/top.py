@@ -84,6 +84,8 @@ class BurstSpec:
     arm_lead:    int = 0
     marker_slot: int = None
     symbols:     int = None
+    ns:          float = None
+    ppm:         float = None
 
     def framed(self):
         """The burst carries its marker and header intact, so it can be followed."""
@@ -160,7 +162,8 @@ class Scenario:
                 pulses, lengths = pulses[:keep], lengths[:keep]
             if spec.symbols is not None:
                 pulses, lengths = pulses[:spec.symbols], lengths[:spec.symbols]
-            burst = photon.Burst(sym_slots=lengths, pulse=pulses, gap_before=spec.gap_slots)
+            burst = photon.Burst(sym_slots=lengths, pulse=pulses, gap_before=spec.gap_slots,
+                                 ns=spec.ns, ppm=spec.ppm)
             sent.append((spec, burst, users))
         return sent
 
