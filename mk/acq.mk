@@ -11,10 +11,13 @@ ACQ_SRC    := $(shell cat rtl/acq/acq.f rtl/ingest/ingest.f rtl/track/track.f | 
 ACQ_CASES  := ppm0 ppm_pos ppm_neg slip_pos slip_neg full8 nb0 bgonly miss srst reset winerr \
               watch16 watch32 watch64 watch128 stop enable cut
 ACQ_LONG   := long16 long128 follow16 follow128
+ACQ_ENDS   := end_ns8_c2_nb00 end_ns8_c2_nb02 end_ns12_c3_nb05 next_ns8_c2_d2000 \
+              next_ns8_c2_d5000 next_ns8_c2_d8000 next_ns8_c2_d11000 tail floor_nb00 floor_nb02
 ACQ_SEEDS  := 1 2 3 4
 ACQ_WATCH  := pay_m16_ns12_nb05 pay_m128_ns12_nb05 pay_m16_ns1_nb20 pay_m128_ns1_nb20 \
               trunc_m16_ns12_nb05 trunc_m128_ns12_nb05 trunc_m64_ns2_nb05 trunc_m32_ns1_nb20
-ACQ_TESTS  := $(addprefix test-acq-,$(ACQ_CASES) $(ACQ_LONG) $(ACQ_WATCH)) test-acq-accept-subset
+ACQ_TESTS  := $(addprefix test-acq-,$(ACQ_CASES) $(ACQ_LONG) $(ACQ_ENDS) $(ACQ_WATCH)) \
+              test-acq-accept-subset
 
 TESTS += $(ACQ_TESTS)
 
@@ -40,10 +43,12 @@ $(addprefix test-acq-,$(ACQ_CASES) $(ACQ_WATCH)): test-acq-%: $(ACQ_BIN)
 	$(PYTHON) dv/unit/acq/acq_case.py check --case $* --out $(ACQ_BUILD)/cases/$*
 
 # -----------------------------------------------------------------------------
-# Long random payloads under the watch, and a new burst right after the
-# declared end of a burst, several seeds
+# Seeded cases: long payloads, bursts that end at their declared length,
+# a preamble that ends early in the second epoch, dim presets
 # -----------------------------------------------------------------------------
-$(addprefix test-acq-,$(ACQ_LONG)): test-acq-%: $(ACQ_BIN)
+# The end_ cases give the PPM order and nb in hundredths, the next_ cases the
+# PPM order and the least gap before the second burst in slots.
+$(addprefix test-acq-,$(ACQ_LONG) $(ACQ_ENDS)): test-acq-%: $(ACQ_BIN)
 	@set -e; for seed in $(ACQ_SEEDS); do \
 	  out=$(ACQ_BUILD)/cases/$*-$$seed; \
 	  $(PYTHON) dv/unit/acq/acq_case.py gen --case $* --seed $$seed --out $$out; \

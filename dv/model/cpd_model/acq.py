@@ -29,6 +29,7 @@ HYP_RATES     = tuple(rx.NOMINAL_RATE + delta for delta in RATE_DELTAS)
 SEARCH_ORDER  = np.array(list(range(2, BINS)) + [0, 1])
 BG_SHARE      = 57
 MARKER_BG     = 7
+SYNC_BG_FLOOR = 8
 THRESHOLD_MAX = 1023
 WATCH_FIRST   = 4
 WATCH_SECOND  = 2
@@ -188,19 +189,26 @@ class Fold:
                               BIN_MAX)
             following = epoch + EPOCH_WINDOWS
             search = peak_search(bins)
-            if watch_end is not None and watch_end > following - 1:
+
+            # A fold that starts in window R holds payload when the field
+            # reads Payload in a cycle from R + 1 on.
+            if watch_end is not None and watch_end >= fold_start + 2:
                 detect = watch_detects(search, settings, first is not None, burst_signal)
             else:
                 detect = search_detects(search, settings)
+            added = 0
+            if first is not None:
+                added = max(search.signal - first.signal, 0)
+                detect = detect and added >= settings.det_min
             self.log.append((fold_start, epoch, first is not None, detect, search))
 
             if detect and first is not None:
                 rate = HYP_RATES[search.hyp]
                 phase = ((following - fold_start) * rate) % SYMBOL_NCO
                 phase = (phase - (search.bin << BIN_SHIFT)) % SYMBOL_NCO
-                added = max(search.signal - first.signal, 0)
                 threshold = max((added * settings.sync_floor + search.background * MARKER_BG) >> 10,
-                                (search.background * settings.sync_bg_mul) >> 10)
+                                ((search.background * settings.sync_bg_mul) >> 10) +
+                                SYNC_BG_FLOOR)
                 return Preset(following, rate, phase, search.hyp, search.bin, search.signal,
                               first.signal, search.background,
                               min(threshold, THRESHOLD_MAX), fold_start)

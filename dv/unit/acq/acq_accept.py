@@ -148,7 +148,7 @@ def reference_watch(case):
     payload_slot = stream.burst_first[0] + acq_case.frame_symbols() * acq_case.FRAME_SLOTS
     start = acq_case.photon.slot_cycle(stream, payload_slot) + 1
     results = []
-    acq_ref.run_fold(events, start, limit, settings, log=results, watch_end=limit,
+    acq_ref.run_fold(events, start, limit, settings, log=results, payload_end=limit,
                      burst_signal=preset.burst_signal)
     worst = None
     for result in results:

@@ -30,7 +30,13 @@ TRUNC_SYMBOLS  = (1500, 3000)
 TRUNC_GAP      = 200
 CUT_PREAMBLE   = 480
 CUT_GAP        = 600
+END_TAIL       = 24000
+TAIL_LEAD      = 5
+TAIL_SECOND    = 20
+FLOOR_NS       = 0.5
 LOCK_HOLD      = 4
+LEAD_SLIP      = -1
+LEAD_FOLD      = -2
 NO_RESETS      = (0, 0, 0, 0, 0, 0)
 LOCK_CASES     = ("ppm0", "ppm_pos", "ppm_neg", "slip_pos", "slip_neg", "nb0", "stop")
 
@@ -114,7 +120,7 @@ def build(case, seed):
         bursts = [burst(0, payload(0, rng, symbols=400))]
     elif case in ("slip_pos", "slip_neg"):
         link.ppm = 50.0 if case == "slip_pos" else -50.0
-        lead = -1
+        lead = LEAD_SLIP
         bursts = [burst(0, payload(0, rng, symbols=400))]
     elif case == "full8":
         link.ns, link.nb = 3.0, 1.2
@@ -147,6 +153,42 @@ def build(case, seed):
         expect = {"frames": 2, "misses": 0, "new": 0, "resets": NO_RESETS,
                   "stop_symbols": code.symbols_per_cw(mode)}
         tail = 256
+    elif case.startswith(("end_", "next_")):
+        # Codewords at M = 16 stopped at their declared length, then
+        # background alone or a new burst at the same level
+        fields = case.split("_")
+        link.ns = float(fields[1][2:])
+        count = int(fields[2][1:])
+        link.ppm = float(rng.uniform(-50, 50))
+        symbols = count * code.symbols_per_cw(0)
+        bursts = [burst(0, payload(0, rng, symbols=symbols), count=count)]
+        expect = {"frames": 1, "misses": 0, "new": 0, "resets": NO_RESETS, "presets": 1,
+                  "stop_symbols": symbols}
+        tail = END_TAIL
+        if case.startswith("next_"):
+            link.nb = 0.02
+            gap = int(fields[3][1:]) + int(rng.integers(0, TRUNC_GAP))
+            bursts.append(burst(0, payload(0, rng, symbols=400), gap=gap))
+            expect.update(frames=2, presets=2)
+            tail = 256
+        else:
+            link.nb = int(fields[3][2:]) / 100
+    elif case.startswith("tail"):
+        # A preamble that fills the first epoch and ends early in the second
+        link.ppm = float(rng.uniform(-50, 50))
+        windows = TAIL_LEAD + acq_ref.EPOCH_WINDOWS + int(rng.integers(0, TAIL_SECOND + 1))
+        bursts = [burst(0, payload(0, rng, symbols=400), keep=-(-windows * 8 // FRAME_SLOTS))]
+        expect = {"frames": 0, "misses": 0, "new": 0, "resets": NO_RESETS, "presets": 0}
+        lead = LEAD_FOLD
+        tail = END_TAIL
+    elif case.startswith("floor_"):
+        # A dim preamble, so that the second term can set the sync threshold
+        link.ns = FLOOR_NS
+        link.nb = int(case.split("_")[1][2:]) / 100
+        link.ppm = float(rng.uniform(-50, 50))
+        bursts = [burst(0, payload(0, rng, symbols=400))]
+        expect = {"frames": None, "misses": None, "new": 0, "resets": NO_RESETS,
+                  "presets_min": 1}
     elif case in ("long16", "long128"):
         mode = 0 if case == "long16" else 3
         link.ppm = float(rng.uniform(-50, 50))
@@ -201,7 +243,10 @@ def slip_lead(link, enable_cycle):
 
 def generate(case, seed):
     rng, bursts, link, lead, mode, count, tail, expect = build(case, seed)
-    if lead < 0:
+    if lead == LEAD_FOLD:
+        first_tick = (ENABLE_CYCLE + 1 - TAIL_LEAD) * TICKS_PER_WIN + float(rng.random()) * 16
+        lead_slots = 0
+    elif lead == LEAD_SLIP:
         first_tick = slip_lead(link, ENABLE_CYCLE)
         lead_slots = 0
     else:
@@ -344,13 +389,13 @@ def check(stream, expect, settings, log_rows, ncycles, quiet=False):
         return evs[index] if index < len(evs) else None
 
     while True:
-        watch_end = None
+        payload_end = None
         if watch:
-            watch_end = fields.first_none(fold_start)
-            watch_end = ncycles if watch_end is None else watch_end
+            payload_end = fields.first_none(fold_start)
+            payload_end = ncycles if payload_end is None else payload_end
         results = []
         pred = acq_ref.run_fold(events, fold_start, ncycles - 4, settings, log=results,
-                                watch_end=watch_end, burst_signal=burst_signal)
+                                payload_end=payload_end, burst_signal=burst_signal)
         watch_margins(results, burst_signal, margins)
         got = take()
         if pred is None:
@@ -375,6 +420,7 @@ def check(stream, expect, settings, log_rows, ncycles, quiet=False):
         true_phase = (slot - burst) % FRAME_SLOTS
         diff = (phase / acq_ref.ONE_SLOT - true_phase + 10) % 20 - 10
         report.append(f"preset cycle {cycle} hyp {pred.hyp} bin {pred.bin} thr {thr} "
+                      f"S-S1 {pred.burst_signal} "
                       f"phase error {diff:+.3f} slot, preamble symbol {(slot - burst) / 20:.0f}")
         if abs(diff) > PHASE_TOL and (slot - burst) / 20 < code.PREAMBLE_SYMS:
             errors.append(f"preset phase {phase / acq_ref.ONE_SLOT:.3f} against true {true_phase:.3f}")
@@ -446,6 +492,11 @@ def check(stream, expect, settings, log_rows, ncycles, quiet=False):
         errors.append(f"{news} new-preamble reports, expected {expect['new']}")
     if expect.get("stops") is not None and stops != expect["stops"]:
         errors.append(f"{stops} NCO stops during the sync, expected {expect['stops']}")
+    presets = sum(1 for k, _ in evs if k == "preset")
+    if expect.get("presets") is not None and presets != expect["presets"]:
+        errors.append(f"{presets} presets, expected {expect['presets']}")
+    if presets < expect.get("presets_min", 0):
+        errors.append(f"{presets} presets, expected at least {expect['presets_min']}")
     if expect["new"] is None:
         report.append(f"{news} new-preamble reports")
     for kind, values in margins.items():
@@ -482,7 +533,7 @@ def watch_margins(results, burst_signal, margins):
         by_burst = result.burst_mul * signal / max(burst_signal, 1)
         if result.detect:
             margins["preamble"].append(min(by_total, by_burst))
-        else:
+        elif not result.watch:
             margins["payload"].append(1.0 / max(min(by_total, by_burst), 1e-9))
 
 

@@ -25,6 +25,7 @@ RATES         = tuple(NOMINAL_RATE + d for d in HYP_DELTA)
 SEARCH_ORDER  = list(range(2, BINS)) + [0, 1]
 BG_SHARE      = 57
 MARKER_BG     = 7
+SYNC_BG_FLOOR = 8
 SYNC_TABLE    = (10, 15, 9, 3, 6, 2, 5, 9, 14, 15, 15, 12, 5, 4, 7, 13,
                  11, 7, 14, 3, 11, 7, 12, 13, 4, 10, 5, 14, 15, 3, 9, 3)
 CORR_SYMS     = 31
@@ -59,6 +60,7 @@ class Search:
     added:      int
     threshold:  int
     search:     bool
+    watch:      bool
     burst_mul:  int
 
 
@@ -110,11 +112,12 @@ def fold_counts(events, fold_start, first, last):
     return counts
 
 
-def peak_search(bins, settings, end_window=0, base_signal=0, burst_signal=None, burst_mul=0):
+def peak_search(bins, settings, end_window=0, base_signal=None, burst_signal=None, burst_mul=0):
     """Peak, background, signal, decision and sync threshold of one fold.
 
-    With burst_signal given (G), the watch condition applies as well, with
-    burst_mul the factor of S against G.
+    base_signal is S1 at the end of a second epoch and None at the end of a
+    first. With burst_signal given (G), the watch condition applies as well,
+    with burst_mul the factor of S against G.
     """
     bins = np.minimum(bins, BIN_MAX)
     roll = [np.roll(bins, -k, axis=1) for k in range(-2, 6)]
@@ -134,23 +137,28 @@ def peak_search(bins, settings, end_window=0, base_signal=0, burst_signal=None, 
     signal = max(peak - share, 0)
     fold_total = int(total[h])
     search = signal >= settings.det_min and 16 * signal >= settings.det_bg_mul * share
-    detect = search
+    watch = True
     if burst_signal is not None:
-        detect = (search and WATCH_TOTAL * signal >= fold_total
-                  and burst_mul * signal >= burst_signal)
-    added = max(signal - base_signal, 0)
+        watch = WATCH_TOTAL * signal >= fold_total and burst_mul * signal >= burst_signal
+    added = max(signal - (base_signal or 0), 0)
+    detect = search and watch
+    if base_signal is not None:
+        detect = detect and added >= settings.det_min
     threshold = max((added * settings.sync_floor + background * MARKER_BG) >> 10,
-                    (background * settings.sync_bg_mul) >> 10)
+                    ((background * settings.sync_bg_mul) >> 10) + SYNC_BG_FLOOR)
     return Search(end_window, detect, h, b, peak, background, share, signal,
-                  fold_total, added, min(threshold, 1023), search,
+                  fold_total, added, min(threshold, 1023), search, watch,
                   burst_mul if burst_signal is not None else 0)
 
 
-def run_fold(events, fold_start, limit, settings, log=None, watch_end=None, burst_signal=0):
+def run_fold(events, fold_start, limit, settings, log=None, payload_end=None, burst_signal=0):
     """Epochs from a fold start until a preset or the window limit.
 
-    An epoch that ends before window watch_end is judged with the watch
-    condition against the burst signal G of the current burst.
+    payload_end is given for a fold that starts on the Payload field, as the
+    first cycle after the start in which the field reads None. A fold that
+    starts or restarts in window R holds payload when the field reads
+    Payload in a cycle from R + 1 on, and its epochs are then judged with
+    the watch condition against the burst signal G.
     """
     epoch = fold_start
     bins = np.zeros((HYPS, BINS), dtype=np.int64)
@@ -160,9 +168,9 @@ def run_fold(events, fold_start, limit, settings, log=None, watch_end=None, burs
         bins = bins + fold_counts(events, fold_start, epoch, epoch + FOLD_WINDOWS)
         bins = np.minimum(bins, BIN_MAX)
         nxt = epoch + EPOCH_WINDOWS
-        watch = watch_end is not None and nxt - 1 < watch_end
-        result = peak_search(bins, settings, epoch + FOLD_WINDOWS, base if second else 0,
-                             burst_signal if watch else None,
+        holds = payload_end is not None and payload_end >= fold_start + 2
+        result = peak_search(bins, settings, epoch + FOLD_WINDOWS, base if second else None,
+                             burst_signal if holds else None,
                              WATCH_SECOND if second else WATCH_FIRST)
         if log is not None:
             log.append(result)
