@@ -65,20 +65,25 @@ module cpd_acq
   logic                     restart_r;
   logic                     second_r;
   logic                     watch_r;
+  logic                     payload_r;
   logic       [EPOCH_W-1:0] epoch_r;
   logic                     preset_r;
   logic                     new_preamble_r;
 
   logic                     detect_r;
   logic                     detect_watch_r;
+  logic                     added_ok_r;
   logic                     done_r;
   logic                     peak_done;
   logic                     outcome;
   logic                     outcome_watch;
+  logic                     added_ok;
+  logic                     holds_payload;
   logic                     watching;
   logic                     judged;
   logic                     peak_detect;
   logic                     peak_detect_watch;
+  logic                     peak_added_ok;
   logic                     frame;
   logic                     miss;
   logic                     stopped;
@@ -91,10 +96,15 @@ module cpd_acq
   assign epoch_end     = fold_on_r && (epoch_r == EPOCH_W'(EPOCH_WINDOWS - 1));
   assign outcome       = peak_done ? peak_detect : detect_r;
   assign outcome_watch = peak_done ? peak_detect_watch : detect_watch_r;
+  assign added_ok      = peak_done ? peak_added_ok : added_ok_r;
 
-  // A fold that may hold payload is judged on the watch condition
+  // A fold that has seen the Payload field since it started or restarted is
+  // judged on the watch condition, even after the burst has ended.
+  assign holds_payload = payload_r || (i_nco.field == FIELD_PAYLOAD);
+  assign judged        = holds_payload ? outcome_watch : outcome;
+
+  // New preamble reported only while the watched burst runs
   assign watching      = watch_r && (i_nco.field != FIELD_NONE);
-  assign judged        = watching ? outcome_watch : outcome;
 
   always_comb begin
     fold_start = 1'b0;
@@ -117,6 +127,7 @@ module cpd_acq
       restart_r      <= 1'b0;
       second_r       <= 1'b0;
       watch_r        <= 1'b0;
+      payload_r      <= 1'b0;
       epoch_r        <= '0;
       preset_r       <= 1'b0;
       new_preamble_r <= 1'b0;
@@ -130,21 +141,30 @@ module cpd_acq
         restart_r <= 1'b1;
         second_r  <= 1'b0;
         watch_r   <= fold_watch;
+        payload_r <= 1'b0;
         epoch_r   <= '0;
       end else if (state_r == ACQ_FOLD) begin
         if (i_nco.field == FIELD_NONE) begin
           watch_r <= 1'b0;
         end
+        if (i_nco.field == FIELD_PAYLOAD) begin
+          payload_r <= 1'b1;
+        end
         if (epoch_end) begin
           epoch_r <= '0;
-          if (second_r && judged) begin
+          // The field of this cycle belongs to the ending fold, so the clear
+          // on a restart overrides the set above.
+          if (second_r && judged && added_ok) begin
             state_r        <= ACQ_SYNC;
             fold_on_r      <= 1'b0;
             preset_r       <= 1'b1;
             new_preamble_r <= watching;
+          end else if (second_r || !judged) begin
+            second_r  <= 1'b0;
+            restart_r <= 1'b1;
+            payload_r <= 1'b0;
           end else begin
-            second_r  <= !second_r && judged;
-            restart_r <= second_r || !judged;
+            second_r <= 1'b1;
           end
         end else begin
           epoch_r <= epoch_r + 1'b1;
@@ -197,10 +217,12 @@ module cpd_acq
     if (!i_rst_n || disable_now || !fold_on_r || epoch_end) begin
       detect_r       <= 1'b0;
       detect_watch_r <= 1'b0;
+      added_ok_r     <= 1'b0;
       done_r         <= 1'b0;
     end else if (peak_done) begin
       detect_r       <= peak_detect;
       detect_watch_r <= peak_detect_watch;
+      added_ok_r     <= peak_added_ok;
       done_r         <= 1'b1;
     end
   end
@@ -259,6 +281,7 @@ module cpd_acq
       .o_total       (peak_total),
       .o_signal      (peak_signal),
       .o_added       (peak_added),
+      .o_added_ok    (peak_added_ok),
       .o_sync_thr    (sync_thr)
   );
 
@@ -366,6 +389,21 @@ module cpd_acq
   a_epoch_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fold_on_r |-> (epoch_r < EPOCH_W'(EPOCH_WINDOWS)));
+
+  // No preset from a second epoch that adds less than i_det_min
+  a_preset_added :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_acq_preset |-> (peak_added >= $past(
+      i_det_min
+  )));
+
+  a_preset_thr_min :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_acq_preset |-> (sync_thr >= SYNC_THR_W'(SYNC_THR_MIN)));
+
+  // A fold that may report a new preamble is judged on the watch condition
+  a_watch_holds_payload :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || disable_now)
+    ((state_r == ACQ_FOLD) && watching) |-> holds_payload);
 `endif
 
 endmodule

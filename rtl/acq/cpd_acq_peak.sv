@@ -30,6 +30,7 @@ module cpd_acq_peak
     output logic [      TOTAL_W-1:0]            o_total,
     output logic [       SUM4_W-1:0]            o_signal,
     output logic [       SUM4_W-1:0]            o_added,
+    output logic                                o_added_ok,
     output logic [   SYNC_THR_W-1:0]            o_sync_thr
 );
 
@@ -247,22 +248,29 @@ module cpd_acq_peak
   localparam int FLOOR_W = SUM4_W + ACQ_MUL_W;
   localparam int BGTHR_W = TOTAL_W + ACQ_MUL_W;
   localparam int MIDDLE_W = BGTHR_W + 1;
+  localparam int NEED_W = ((SUM4_W > ACQ_DET_MIN_W) ? SUM4_W : ACQ_DET_MIN_W) + 1;
 
   logic [ SUM4_W-1:0] added_r;
+  logic               added_ok_r;
   logic [BGTHR_W-1:0] marker_bg_r;
   logic [BGTHR_W-1:0] bg_thr_r;
 
   // The floor takes the signal of the second epoch alone, which the
-  // preamble fills, because the first may hold only part of it.
+  // preamble fills, because the first may hold only part of it. The added
+  // signal is checked as S >= S1 + i_det_min, which keeps the compare off
+  // the end of the subtraction of S1.
   always_ff @(posedge i_clk) begin
     logic [SUM4_W-1:0] signal;
     logic [PROD_W-1:0] level;
     logic              above_bg;
+    logic [NEED_W-1:0] need;
     signal   = (EST_BG_W'(peak_w_r) > est_bg_r) ? peak_w_r - SUM4_W'(est_bg_r) : '0;
     level    = PROD_W'(i_det_bg_mul) * PROD_W'(est_bg_r);
     above_bg = (PROD_W'(signal) << 4) >= level;
+    need     = NEED_W'(i_base_signal) + NEED_W'(i_det_min);
     signal_r    <= signal;
     added_r     <= (signal > i_base_signal) ? signal - i_base_signal : '0;
+    added_ok_r  <= (NEED_W'(signal) >= need) || (i_det_min == '0);
     marker_bg_r <= BGTHR_W'(bg_r) * BGTHR_W'(MARKER_BG);
     bg_thr_r    <= BGTHR_W'(bg_r) * BGTHR_W'(i_sync_bg_mul);
     total_r3    <= total_r2;
@@ -274,13 +282,17 @@ module cpd_acq_peak
   // background-only match does not shrink as the background grows.
   logic [SYNC_THR_W-1:0] sync_thr_r;
 
+  // The constant of the background term is added above the fraction bits,
+  // which gives (B * mul) div 1024 + SYNC_THR_MIN after the shift.
   always_ff @(posedge i_clk) begin
     logic [ FLOOR_W-1:0] floor;
     logic [MIDDLE_W-1:0] middle;
+    logic [MIDDLE_W-1:0] lowest;
     logic [MIDDLE_W-1:0] thr;
     floor  = FLOOR_W'(added_r) * FLOOR_W'(i_sync_floor);
     middle = MIDDLE_W'(floor) + MIDDLE_W'(marker_bg_r);
-    thr    = (middle > MIDDLE_W'(bg_thr_r)) ? middle : MIDDLE_W'(bg_thr_r);
+    lowest = MIDDLE_W'(bg_thr_r) + (MIDDLE_W'(SYNC_THR_MIN) << BG_SHIFT);
+    thr    = (middle > lowest) ? middle : lowest;
     thr    = thr >> BG_SHIFT;
     sync_thr_r <= (thr > MIDDLE_W'((1 << SYNC_THR_W) - 1)) ? '1 : SYNC_THR_W'(thr);
   end
@@ -313,6 +325,7 @@ module cpd_acq_peak
   assign o_sync_thr     = sync_thr_r;
   assign o_signal       = signal_r;
   assign o_added        = added_r;
+  assign o_added_ok     = added_ok_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -328,6 +341,14 @@ module cpd_acq_peak
   a_total_covers_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
     win_done_r |-> (win_r.total >= TOTAL_W'(win_r.v)));
+
+  a_added_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) added_ok_r == (added_r >= $past(
+      i_det_min
+  )));
+
+  a_sync_thr_min :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sync_thr_r >= SYNC_THR_W'(SYNC_THR_MIN));
 `endif
 
 endmodule

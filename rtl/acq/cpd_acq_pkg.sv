@@ -39,6 +39,9 @@ package cpd_acq_pkg;
   // Background of the 31 marker slots against B, in 1/1024 (31 / 4608)
   localparam int MARKER_BG = 7;
 
+  // Added to the background term of the sync threshold, in photons
+  localparam int SYNC_THR_MIN = 8;
+
   // ---------------------------------------------------------------------------
   // New-preamble watch
   // ---------------------------------------------------------------------------
