@@ -345,62 +345,60 @@ A burst after a burst's end
 ---------------------------
 
 The burst-end scenarios send one codeword at M = 16 through acquisition,
-ending at its declared length, and a second burst of one codeword at
-M = 16 after a gap. They run the default build with CTRL.ES_EN set and
-background in every slot, also after the second burst. Both bursts must
-give exactly their codeword records in order, the second as burst 1, with
-CNT_SYNCS and CNT_BURSTS at 2 and CNT_SYNC_MISSES, CNT_HDR_FAILED and
-CNT_TRUNCATED at 0. The model must find exactly the two presets of the sent
-bursts, so that a preset of its own fails the scenario. STATUS.STATE must
-read SEARCH every 32 cycles from 150 cycles after the end of each burst to
-150 cycles before the next preset, and for 2,000 cycles after the end of the
-second. A fold that holds the last symbols of a payload gives its preset
-about 740 windows after the end of the burst, which these reads cover. The
-scenarios are listed in the following table, with the gap in slots from
-the last slot of the first burst to the second preamble.
+ending at its declared length, and a second burst of one codeword at M = 16
+after a gap. They run the default build with CTRL.ES_EN set and background
+in every slot, also after the second burst. Both bursts must give exactly
+their codeword records in order, the second as burst 1, with CNT_SYNCS and
+CNT_BURSTS at 2 and CNT_SYNC_MISSES, CNT_HDR_FAILED and CNT_TRUNCATED at 0,
+and every other counter as the model gives it. The model must find exactly
+the two presets of the sent bursts, so that a preset of its own fails the
+scenario. STATUS.STATE must read SEARCH every 32 cycles from 150 cycles
+after the end of each burst to 150 cycles before the next preset, and for
+2,000 cycles after the end of the second.
 
-====================== ====== ====== ========== ======= ======= ========
-Scenario               Gap    nb     ns         ppm     Rates   Earlier
-====================== ====== ====== ========== ======= ======= ========
-burst-end-directed-a   6,088  0.028  4.7, 5.2   +7.3,   1/2,    Fails
+A fold that holds the last symbols of a payload and passed the search
+condition would give its preset about 740 windows after the end of the
+burst, which these reads cover. In the directed scenarios and
+burst-end-gap12000 the seeds were chosen so that such a fold of the first
+burst passes the search condition, and in burst-end-gap40000 a fold of the
+second, so that only the Peak search and Watch condition rules of the
+Acquisition chapter keep them from a preset. The directed scenarios place
+the first preamble in window 972 and 621 and the second in window 13,933 and
+13,588, where that preset falls just before the second preamble. The
+scenarios are listed in the following table, with the gap in slots from the
+last slot of the first burst to the second preamble and the result of each
+scenario's target (test-top-burst-end-directed-a and so on) on this
+revision.
+
+====================== ====== ====== ========== ======= ======= ======
+Scenario               Gap    nb     ns         ppm     Rates   Result
+====================== ====== ====== ========== ======= ======= ======
+burst-end-directed-a   6,088  0.028  4.7, 5.2   +7.3,   1/2,    Pass
                                                 −40.2   1/3
-burst-end-directed-b   6,136  0.021  5.4        −24.5   2/3,    Fails
+burst-end-directed-b   6,136  0.021  5.4        −24.5   2/3,    Pass
                                                         1/3
-burst-end-gap0         0      0.044  4.75       −16.2   2/3,    Passes
+burst-end-gap0         0      0.044  4.75       −16.2   2/3,    Pass
                                                         2/3
-burst-end-gap200       200    0.0005 3.97       +29.3   1/3,    Passes
+burst-end-gap200       200    0.0005 3.97       +29.3   1/3,    Pass
                                                         1/3
-burst-end-gap2000      2,000  0.042  4.21       −19.1   1/2,    Passes
+burst-end-gap2000      2,000  0.042  4.21       −19.1   1/2,    Pass
                                                         1/2
-burst-end-gap6100      6,100  0.047  3.8        −1.3    1/3,    Passes
+burst-end-gap6100      6,100  0.047  3.8        −1.3    1/3,    Pass
                                                         1/3
-burst-end-gap12000     12,000 0.0077 5.94, 4.94 +24.2,  1/3,    Fails
+burst-end-gap12000     12,000 0.0077 5.94, 4.94 +24.2,  1/3,    Pass
                                                 +0.2    2/3
-burst-end-gap40000     40,000 0.046  5.59, 5.23 +1.8,   1/2,    Fails
+burst-end-gap40000     40,000 0.046  5.59, 5.23 +1.8,   1/2,    Pass
                                                 +37.0   1/2
-====================== ====== ====== ========== ======= ======= ========
-
-The two directed scenarios place the first preamble in window 972 and 621
-and the second in window 13,933 and 13,588, as in two runs in which an
-acquisition RTL written before the current Peak search and Watch condition
-rules (Earlier) preset on a fold holding the first payload. In both it did
-so again, just before the second preamble, and synced on that preamble, so
-that a header error record came as burst 1 and the second burst's codeword
-as burst 2. In burst-end-gap12000 it preset 740 windows after the first
-burst with no burst on air and lost the signal in Sync, then preset on the
-second preamble about 350 windows early, and the second record differed in
-its signal estimate. In burst-end-gap40000 the same preset came after the
-second burst. These results come from the scenarios run with a model that
-applies the Peak search and Watch condition rules of the Acquisition
-chapter.
+====================== ====== ====== ========== ======= ======= ======
 
 ``make top-burst-end`` draws cases of the same kind outside CI, with nb from
 0 to 0.05, ns from 3 to 6, rate offsets within ±45 ppm, gaps of 0, 200,
 2,000, 6,100, 12,000 and 40,000 slots and the second burst on its own level
-and offset in half of them. It runs the seeds in BURST_END_SEEDS (1 to 16 by
-default), BURST_END_JOBS at a time, and writes one line per seed to
-``build/top/burst-end-summary.txt``. On that earlier RTL seeds 6 and 13 of
-the 16 failed, which are burst-end-gap12000 and burst-end-gap40000.
+and offset in half of them. It runs the seeds in BURST_END_SEEDS (1 to 16
+by default), BURST_END_JOBS at a time, and writes one line per seed to
+``build/top/burst-end-summary.txt``. Seeds 6 and 13 are the cases of
+burst-end-gap12000 and burst-end-gap40000. On this revision seeds 1 to 32
+passed (make top-burst-end with BURST_END_SEEDS set to 1 to 32).
 
 Random scenarios
 ----------------

@@ -91,6 +91,8 @@ short bursts through acquisition at M=16 and M=128 at 100; `TRA_SEEDS`,
 `make top-random` (constrained-random top-level scenarios from a list of
 seeds and one of three draws, eight of which run in CI as `test-top-rand-*`,
 `test-top-rand2-*` and `test-top-rand3-*`),
+`make top-burst-end` (drawn cases of a burst after a burst's end through
+acquisition, from a list of seeds in `BURST_END_SEEDS`),
 `make equiv MODULE=<name> BASE=<commit>` (Yosys equivalence of one module
 against an earlier commit), `RAM_RDW=new` or `RAM_RDW=x` with its own
 `BUILD_DIR` (every bench on the RAM macro models with write-through or
