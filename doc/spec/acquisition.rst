@@ -434,11 +434,41 @@ The watch must report no new preamble in any of them.
 
 For the same seeds it sends one burst of one codeword at M = 16 and one at
 M = 128 that ends at its declared length, where the testbench stops the
-NCO as cpd_ctl does, followed 0 to 200 slots later by a new burst. The
-watch then runs on as the search with payload still in its bins. Every new
-burst was framed, with its preset between preamble symbols 262 and 293,
-which is within the span of the first acquisition. The fold is therefore
-not restarted at the end of a burst.
+NCO as cpd_ctl does, followed 0 to 200 slots later by a new burst
+(test-acq-follow16 and test-acq-follow128). The fold that runs at the end
+holds the last 103 to 104 windows of payload at M = 16 and 158 to 161 at
+M = 128, and it goes on under the watch condition. In all 8 runs that fold
+found the new burst, with its preset between preamble symbols 262 and 293,
+which is within the span of the first acquisition.
+
+make test also sends bursts of two or three codewords at M = 16 and ns = 8
+or 12 that end at their declared length, for 4 seeds each. At these levels
+the search condition alone often passes the fold that holds the end of the
+payload, and its second epoch would then give a preset with S − S1 near 0.
+The cases of the following table check the rules that prevent this. All of
+them passed.
+
+======================= ====================================================
+Target                  Case and result
+======================= ====================================================
+test-acq-end_*          3,000 windows of background alone at nb = 0, 0.02
+                        and 0.05 after the end. No preset followed in the 12
+                        runs.
+test-acq-next_*         A new burst at nb = 0.02, 2,000 to 11,200 slots after
+                        the end. The fold that held the payload restarted at
+                        the first epoch end after the burst end, and the
+                        search found and framed every new burst of the 16
+                        runs, with its preset between preamble symbols 314
+                        and 369.
+test-acq-tail           A preamble that fills the first epoch of a fold and
+                        ends within 20 windows of its second. No preset came
+                        in the 4 runs.
+test-acq-floor_*        ns = 0.5 at nb = 0 and 0.02, so that the second term
+                        of the sync threshold can decide. The 11 presets gave
+                        Y = 8 at nb = 0 and 9 at nb = 0.02, equal to the
+                        reference. The second term exceeded the first in 7
+                        of them and equalled it in the others.
+======================= ====================================================
 
 Each fold start of the Fold timing section is checked through the preset
 that follows it, whose window and phase depend on the start window. The
@@ -460,8 +490,10 @@ preset is checked against the reference as above. make test runs 8 of
 these cases.
 
 In the RTL run all 80 cases passed, and 38 of the new bursts were found by
-the watch. The others were found by the search after cpd_track had ended
-the cut burst on a loss of signal. At every level the least preamble
+the watch. In the other two, cpd_track had ended the cut burst on a loss of
+signal first. One was then found by the fold that held the end of the cut
+payload, judged on the watch condition, and the other by the search after
+that fold had restarted. At every level the least preamble
 margin of the RTL runs was within 0.03 of that of the reference.
 
 Ports

@@ -225,10 +225,10 @@ given apart below, without a limit.
 
 The tracking and acquisition figures were measured on the release RTL with
 the gain schedule restarted at header symbol 0 after an acquisition preset.
-`make acq-acceptance` ran with 2 jobs in place of the 3 of its rule, on
-the units it drives (cpd_acq, cpd_ingest and cpd_track), and gave the
-figures of the table above. It was not rerun after this release's fixes to
-cpd_ctl, which it does not include.
+`make acq-acceptance` ran with the 3 jobs of its rule on the units it
+drives (cpd_acq, cpd_ingest and cpd_track), with a fold that holds payload
+judged on the watch condition until it restarts, and gave the figures of
+the table above. The reference alone framed 199 of the 200 bursts.
 
 The FER run uses up to 600 codewords a point on a 0.1 dB grid and a
 maximum-likelihood fit of the waterfall (`dv/model/fer.py`). It was not
