@@ -476,6 +476,61 @@ says what was changed and what is still open.
      - Minor
      - The layout repairs hold to a margin of 20 ps, as cpd_dbuf does.
      - make pnr LAYOUT=cpd_pnr_cw_bank (+10.6 ps hold at the fast corner)
+   * - 37
+     - A burst at M=16 through acquisition ends at its declared length at
+       0.028 background photons a slot. The running fold still holds its
+       payload and, once the field reads None, is judged by the search
+       condition alone, which the payload passes. Its preset sets Y from
+       S − S1 near 0 and a small B, so background passes the sync, and the
+       next burst's preamble is read as the header of a burst never sent.
+     - Serious
+     - A fold that has seen the Payload field is judged on the watch
+       condition until it restarts. A preset needs S − S1 ≥ i_det_min, and
+       the background term of Y carries a constant of 8 (Acquisition
+       chapter, Peak search, Preset, Watch condition).
+     - test-top-burst-end-directed-a, -directed-b, -gap0 to -gap40000,
+       test-acq-end_*, test-acq-next_*, test-acq-tail, test-acq-floor_*,
+       make top-burst-end, make acq-acceptance
+   * - 38
+     - The soft reset left cpd_ctl from one register and reached every unit
+       and all 16 inner engines with no register on the way, and the
+       synthesis timing set a false path from it, from i_rst_n and from
+       i_srst. No run timed these paths, nor the paths from i_rst_n to the
+       AXI4-Lite ready and valid outputs.
+     - Moderate
+     - Every unit and every inner engine registers the next state of the
+       soft reset at its boundary (Control chapter, Resets). The false
+       paths are removed and the synthesis runs time both corners, with the
+       reset paths reported apart.
+     - make synth-top (reset section), make pnr of the units laid out
+       whole, test-top-soft-reset, assertion a_srst_copies in every
+       top-level scenario
+   * - 39
+     - The tracking figure was taken from the 2,000th symbol after the
+       frame start, while o_lock is set within 69 symbols of a forced start
+       and during the Sync field after a preset, so the figure called after
+       lock left out the first symbols after lock.
+     - Moderate
+     - The RMS error is taken from the first symbol with o_lock set to the
+       end of the burst (Slot Assignment and Tracking chapter, Tracking
+       accuracy). The target is missed in 21 of 360 runs, listed in the
+       known issues.
+     - make track-acceptance, test-track-accept-subset,
+       test-track-accept-m128
+   * - 40
+     - With i_axis_tready low, 12 header error records leave STATUS.QUEUE at
+       0 for the first four and at 8 at the end with no overflow, because
+       the first four wait in the output stage. The Interface chapter
+       counted only the queue and kept at most two records through a soft
+       reset.
+     - Minor
+     - The Interface and Control chapters state that a record leaves the
+       queue when the output stage starts it, that the stage holds up to 4
+       beats outside STATUS.QUEUE and the event limit, and that every
+       record in it is finished through a soft reset. The RTL is unchanged.
+     - No test puts a soft reset on more than one record in the output
+       stage. Proof ctl-order covers record order across soft resets with
+       free backpressure.
 
 Fine-pointing controller
 ------------------------
