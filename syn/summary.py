@@ -32,6 +32,10 @@ SRST_DESIGNS = {"cpd_top", "cpd_ctl", "cpd_ingest", "cpd_track", "cpd_acq", "cpd
                 "cpd_dbuf", "cpd_pnr_inner", "cpd_pnr_outer"}
 AXIL_DESIGNS = {"cpd_top", "cpd_ctl"}
 
+# The LLR memory takes i_rst_n for its assertions only, so no timed path
+# starts there
+RST_N_FREE_DESIGNS = {"cpd_llrmem"}
+
 
 class ParseError(Exception):
     pass
@@ -154,6 +158,8 @@ def parse_reset(text, design):
         needed -= {"srst_in", "srst_out"}
     if design not in AXIL_DESIGNS:
         needed -= {"rst_n_axil"}
+    if design in RST_N_FREE_DESIGNS:
+        needed -= {"rst_n"}
     if design in SRST_DESIGNS and copies == 0:
         raise ParseError("no soft reset copy in the netlist")
     for group in RESET_GROUPS:
