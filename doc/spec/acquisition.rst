@@ -86,8 +86,8 @@ cpd_track (o_nco), which describe the symbol that holds tick 0 of the
 window. cpd_track presents the descriptor of window w in cycle w + 1,
 together with the events of that window, so a fold that starts on the
 field or the running flag begins two windows after the first window that
-shows it. The fold that starts on the Payload field is the watch of the
-New-preamble watch section.
+shows it. The fold that starts on the Payload field, and every restart of it
+until the field reads None, is the watch of the New-preamble watch section.
 
 ============================== ================================================
 Case                           Cycle
@@ -102,6 +102,8 @@ Payload                        First cycle after the frame pulse in which the
                                field reads Payload
 Frame ended before the payload First cycle after the frame pulse in which the
                                field reads None, when it comes before Payload
+Burst ended                    First cycle in which the field reads None while
+                               the watch fold runs
 ============================== ================================================
 
 In the block, i_enable is high while CTRL.FT_EN is clear, whatever
@@ -142,9 +144,9 @@ The fold detects a preamble when both conditions hold:
    16·S ≥ i_det_bg_mul·E
 
 The first condition keeps sparse background from passing. The second
-scales the threshold with the measured level. A fold that holds payload
-must also meet the watch condition at the end of each epoch, as given under
-New-preamble watch.
+scales the threshold with the measured level. The watch fold, which holds
+payload, must also meet the watch condition at the end of each epoch, as
+given under New-preamble watch.
 
 At the end of the second epoch the fold also needs
 
@@ -152,10 +154,9 @@ At the end of the second epoch the fold also needs
 
 where S1 is the signal S found at the end of the first epoch and S − S1 is
 taken as 0 when negative. When the fold detects a preamble but this
-condition fails, it restarts as after no detection. A second epoch that
-adds no preamble of its own, such as the rest of a preamble after a sync
-miss or a fold that outlives its preamble, would otherwise give a preset
-whose marker has already passed.
+condition fails, it restarts as after no detection, because a second epoch
+that adds no preamble of its own comes after the marker. The rest of a
+preamble after a sync miss is such a case.
 
 Preset
 ------
@@ -181,11 +182,17 @@ o_new_preamble 1     With o_acq_preset, for a preamble found during a
 
 The sync threshold is set at the preset as
 
-   Y = max(((S − S1)·i_sync_floor + 7·B) div 1024, (B·i_sync_bg_mul) div 1024 + 8)
+   G = max(S − S1, S1)
 
-saturated to 10 bits, with S1 and S − S1 as in the Peak search section. The signal of the
-second epoch alone is taken, because the preamble fills the second epoch
-while the first may hold only part of it. B covers 18 slots over 256 symbols, so
+   Y = max((G·i_sync_floor + 7·B) div 1024, (B·i_sync_bg_mul) div 1024 + 8)
+
+saturated to 10 bits, with S1 and S − S1 as in the Peak search section. G
+is the signal of one epoch of preamble. When the preamble starts within the
+first epoch, the second holds more of it and G = S − S1. When it ends
+within the second epoch, the first holds more of it and G = S1, which keeps
+Y at the level of the burst. A fold that outlives its preamble then ends in
+a sync miss instead of a frame pulse on the header or payload that follow.
+B covers 18 slots over 256 symbols, so
 (7·B) div 1024 is the background expected in the 31 marker slots of one
 correlation (31/4608 is close to 7/1024).
 
@@ -266,19 +273,21 @@ New-preamble watch
 
 The watch fold starts cleared on the Payload field (see Fold timing), so
 that no preamble energy of the current burst carries into it. It then runs
-as during the search. A
-preamble found by this fold is reported on o_new_preamble with its preset,
-unless the field has read None since the fold started, and cpd_ctl ends the
-burst with a truncated record. The unit then searches for the new burst's
-sync marker as after any preset.
+as during the search, and restarts at an epoch end without a detection as
+the search does. A preamble found by this fold is reported on
+o_new_preamble with its preset, and cpd_ctl ends the burst with a truncated
+record. The unit then searches for the new burst's sync marker as after any
+preset.
 
 When the frame ends before its payload (a header error, a stop from
-cpd_ctl), the fold starts again as the Fold timing section gives. When a
-burst ends, at its declared length or by loss of signal, the fold that is
-running goes on, and it is judged on the watch condition until it restarts
-(see Watch condition). Its payload therefore cannot pass as a preamble,
-while a new preamble that it folds can, and its first epoch end without a
-detection restarts it with cleared bins as the search for the next burst.
+cpd_ctl), the fold starts again as the Fold timing section gives. When the
+field reads None while the watch runs (loss of signal after the declared
+payload or before it, a stop from cpd_ctl), the watch fold restarts with
+cleared bins as the search for the next burst. No fold that holds payload
+is therefore judged after its burst has ended. A new preamble that had
+begun before the field read None loses the windows folded so far, which is
+at most the loss-of-signal delay of the Slot Assignment and Tracking
+chapter.
 
 Scrambling of the user data keeps regular data, all-zero data included,
 from producing the long runs of one PPM symbol that would look like a
@@ -295,16 +304,8 @@ conditions besides those of the search:
    k·S ≥ G, with k = 4 in the first epoch and k = 2 in the second
 
 T_h* is the total of the 80 bins of the peak hypothesis h*. G is the burst
-signal, which is S − S1 (0 when negative) of the preset that started the
-current burst, the same value that set its sync threshold. G is held from
-that preset to the next.
-
-A fold holds payload when the field of cpd_track has read Payload in any
-cycle since the fold started or last restarted. Every epoch end of a fold
-that holds payload is judged with the watch condition, whether or not the
-field has read None since. A preset is reported on o_new_preamble only when
-the field has not read None since the watch fold started on the Payload
-field, restarts included.
+signal of the preset that started the current burst (see Preset), the same
+value that set its sync threshold. G is held from that preset to the next.
 
 Random payload does not fold flat. The data slots of one fold fill
 unevenly, and more so when few symbols are folded (256 at M = 16, 32 at
@@ -361,7 +362,7 @@ Port            Width Default Meaning
 =============== ===== ======= =================================================
 i_det_min       12    32      Least signal S for a detection
 i_det_bg_mul    8     16      Signal against background E, in sixteenths
-i_sync_floor    8     116     Sync margin against S − S1, in 1/1024
+i_sync_floor    8     116     Sync margin against G, in 1/1024
 i_sync_bg_mul   8     14      Least sync threshold against B, in 1/1024
 i_sync_window   10    400     Sync symbols searched after a preset
 =============== ===== ======= =================================================
@@ -385,8 +386,8 @@ ns = 1, nb = 0.2   19.5  6.3                    31
 A threshold of half the marker signal alone, without the background, falls
 to about 14 at ns = 1 and nb = 0.2, and the background alone crosses it in
 most bursts before the marker arrives. The second term takes over from the
-first only when nb exceeds about 0.4·ns, or when the signal estimate is
-small.
+first when the signal estimate is small, and at ns = 1 from nb of about
+0.18 on, where its constant adds about one count.
 
 Timing budget
 -------------
