@@ -141,10 +141,11 @@ and a read address, and the registers hold their reset values.
 
 The soft reset is a pulse. Writing 1 to CTRL.SOFT_RESET holds the receive
 path and the decoder (cpd_ingest, cpd_track, cpd_acq, cpd_chest, cpd_cwbuf,
-cpd_inner, cpd_outer and the decode sequencer) in reset for 16 cycles,
-starting in the cycle after the write is accepted. Writing the bit again
-while the pulse runs restarts the 16 cycles. The events below happen at the
-soft reset.
+cpd_inner, cpd_outer, the decode sequencer and the decision buffers of
+cpd_dbuf, except those held by records in the output stage) in reset for
+16 cycles, starting in the cycle after the write is accepted. Writing the
+bit again while the pulse runs restarts the 16 cycles. The events below
+happen at the soft reset.
 
 * Every half-buffer returns to free, and the pending armed start is cleared.
 * The burst state machine returns to idle or search.

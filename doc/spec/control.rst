@@ -165,4 +165,9 @@ cpd_ingest, cpd_track, cpd_acq, cpd_chest, cpd_cwbuf, cpd_inner, cpd_outer,
 cpd_seq and cpd_dbuf each register it from their i_srst_nxt, as does every
 engine of cpd_inner. Every copy therefore rises and falls on the same edge
 as the register of cpd_ctl, and the fan-out of each copy stays inside the
-block that holds it, where that block's own timing run covers it.
+block that holds it, where that block's own timing run covers it. The
+soft reset of cpd_dbuf spares the decision buffers held by records in the
+output stage (Decoder chapter, Ownership). The next state is decoded from
+the AXI4-Lite write in the cycle in which it is accepted, so its path from
+the AXI4-Lite inputs to every copy crosses the block and is timed in the
+joined synthesis run.
