@@ -361,8 +361,8 @@ condition would give its preset about 740 windows after the end of the
 burst, which these reads cover. In the directed scenarios and
 burst-end-gap12000 the seeds were chosen so that such a fold of the first
 burst passes the search condition, and in burst-end-gap40000 a fold of the
-second, so that only the Peak search and Watch condition rules of the
-Acquisition chapter keep them from a preset. The directed scenarios place
+second, so that only the restart of the watch fold when its burst ends
+(Acquisition chapter, Fold timing) keeps them from a preset. The directed scenarios place
 the first preamble in window 972 and 621 and the second in window 13,933 and
 13,588, where that preset falls just before the second preamble. The
 scenarios are listed in the following table, with the gap in slots from the

@@ -367,20 +367,20 @@ i_sync_bg_mul   8     14      Least sync threshold against B, in 1/1024
 i_sync_window   10    400     Sync symbols searched after a preset
 =============== ===== ======= =================================================
 
-With the defaults, the first term lies a little below halfway between the
-expected match of the background alone and that of the full marker,
-because the full match spreads more widely than the background match. The
-correlation is evaluated up to about 300 times before the marker arrives,
-so Y must also lie far into the Poisson tail of the background match. The
-following table gives Y and the expected matches at two levels, as means
-over the 8 cases of each level in the watch set (see Acceptance results),
-taken from the reference.
+With the defaults, the first term lies about halfway between the expected
+match of the background alone and that of the full marker. The correlation
+is evaluated up to about 300 times before the marker arrives, so Y must
+also lie far into the Poisson tail of the background match. The following
+table gives Y and the expected matches at two levels, as means over the 8
+cases of each level in the watch set (see Acceptance results), taken from
+the reference by make acq-acceptance. The background over the marker is
+7·B/1024, and the full marker match is the best D(s) on the preset NCO.
 
 ================== ===== ====================== ===================
 Link               Y     Background over marker Full marker match
 ================== ===== ====================== ===================
-ns = 2, nb = 0.05  30    1.5                    59
-ns = 1, nb = 0.2   19.5  6.3                    31
+ns = 2, nb = 0.05  30.5  1.5                    59
+ns = 1, nb = 0.2   20.4  6.4                    31
 ================== ===== ====================== ===================
 
 A threshold of half the marker signal alone, without the background, falls

@@ -119,6 +119,11 @@ class Preset:
     fold_start:   int
     new:          bool = False
 
+    @property
+    def burst_signal(self):
+        """G, the larger of the two epochs' signals."""
+        return max(self.signal - self.first_signal, self.first_signal)
+
 
 def watch_detects(search, settings, second, burst_signal):
     """Detection rule at the end of an epoch while the watch runs."""
@@ -178,22 +183,33 @@ class Fold:
     def run(self, fold_start, limit, settings, watch_end=None, burst_signal=0):
         """Preset of the first fold from fold_start that detects, or None.
 
-        watch_end is the first cycle in which the field reads None after a
-        watch fold starts, or None for a plain search. burst_signal is the
-        signal G of the preset that started the watched burst.
+        watch_end is the first cycle in which the field reads None after the
+        watch fold starts, or None for a plain search. The watch and its
+        restarts are judged against burst_signal, the G of the preset that
+        started the watched burst, until watch_end restarts the fold cleared
+        as the search in the next window.
         """
         epoch = fold_start
         bins = np.zeros((HYPOTHESES, BINS), dtype=np.int64)
         first = None
-        while epoch + EPOCH_WINDOWS <= limit:
+        watch = watch_end is not None
+        while True:
+            following = epoch + EPOCH_WINDOWS
+
+            # burst ended while the watch runs
+            if watch and watch_end < following:
+                watch = False
+                first = None
+                bins[:] = 0
+                fold_start = epoch = watch_end + 1
+                continue
+            if following > limit:
+                return None
+
             bins = np.minimum(bins + self.counts(fold_start, epoch, epoch + FOLD_WINDOWS),
                               BIN_MAX)
-            following = epoch + EPOCH_WINDOWS
             search = peak_search(bins)
-
-            # A fold that starts in window R holds payload when the field
-            # reads Payload in a cycle from R + 1 on.
-            if watch_end is not None and watch_end >= fold_start + 2:
+            if watch:
                 detect = watch_detects(search, settings, first is not None, burst_signal)
             else:
                 detect = search_detects(search, settings)
@@ -207,12 +223,13 @@ class Fold:
                 rate = HYP_RATES[search.hyp]
                 phase = ((following - fold_start) * rate) % SYMBOL_NCO
                 phase = (phase - (search.bin << BIN_SHIFT)) % SYMBOL_NCO
-                threshold = max((added * settings.sync_floor + search.background * MARKER_BG) >> 10,
+                burst = max(added, first.signal)
+                threshold = max((burst * settings.sync_floor + search.background * MARKER_BG) >> 10,
                                 ((search.background * settings.sync_bg_mul) >> 10) +
                                 SYNC_BG_FLOOR)
                 return Preset(following, rate, phase, search.hyp, search.bin, search.signal,
                               first.signal, search.background,
-                              min(threshold, THRESHOLD_MAX), fold_start)
+                              min(threshold, THRESHOLD_MAX), fold_start, watch)
             if detect:
                 first = search
             else:
@@ -220,7 +237,6 @@ class Fold:
                 bins[:] = 0
                 fold_start = following
             epoch = following
-        return None
 
 
 # -----------------------------------------------------------------------------
@@ -357,15 +373,10 @@ def follow(scenario, stream, events, specs, settings, fold_start, limit, restart
             watch_end = watching.stop_cycle + DESCRIPTOR_DELAY
         burst_signal = 0
         if watching is not None:
-            burst_signal = max(watching.preset.signal - watching.preset.first_signal, 0)
+            burst_signal = watching.preset.burst_signal
         preset = fold.run(fold_start, limit, settings, watch_end, burst_signal)
         if preset is None:
             break
-        # A preset that flushes the old frame's last slots also finds its
-        # burst still in the payload.
-        preset.new = watch_end is not None and (
-            watch_end >= preset.window or
-            watching.symbols[-1].end_cycle >= preset.window - rx.DISCARD_WINS)
         log.append(
             f"preset window {preset.window} hyp {preset.hyp} bin {preset.bin} rate"
             f" {preset.rate:08x} phase {preset.phase:08x} S {preset.signal} S1"

@@ -133,18 +133,24 @@ def watch_run(sim, out, case):
 
 
 def reference_watch(case):
-    """Watch margins of one case on the reference alone, from its first preset.
+    """Watch margin and sync figures of one case on the reference alone.
 
     The watch starts at the first payload symbol of the first burst and runs
-    to the end of the sent stream, with G from the reference preset.
+    to the end of the sent stream, with G from the reference preset. Returns
+    the margin, Y, the background expected over the marker (7·B/1024) and
+    the best marker match of the first preset.
     """
     settings = acq_ref.Settings()
     stream, _, _, _ = acq_case.generate(case, 1)
     events = acq_ref.Events(stream.cycles, stream.ticks % acq_case.TICKS_PER_WIN)
     limit = stream.total_cycles
-    preset = acq_ref.run_fold(events, acq_case.ENABLE_CYCLE + 1, limit, settings)
+    log = []
+    preset = acq_ref.run_fold(events, acq_case.ENABLE_CYCLE + 1, limit, settings, log=log)
     if preset is None:
-        return None
+        return None, None
+    counts = acq_ref.sync_counts(events, preset, settings, limit)
+    best = max(acq_ref.marker_match(counts, s) for s in range(settings.sync_window))
+    sync = (preset.threshold, acq_ref.MARKER_BG * log[-1].background / 1024, best)
     payload_slot = stream.burst_first[0] + acq_case.frame_symbols() * acq_case.FRAME_SLOTS
     start = acq_case.photon.slot_cycle(stream, payload_slot) + 1
     results = []
@@ -164,14 +170,15 @@ def reference_watch(case):
         else:
             continue
         worst = value if worst is None else min(worst, value)
-    return worst
+    return worst, sync
 
 
 def reference_watch_set(jobs):
     print("watch set on the reference: level, least payload margin, least preamble margin")
     cases = list(watch_cases())
     with multiprocessing.Pool(jobs) as pool:
-        margins = dict(zip(cases, pool.map(reference_watch, cases)))
+        results = dict(zip(cases, pool.map(reference_watch, cases)))
+    margins = {case: result[0] for case, result in results.items()}
     for nb in WATCH_NB:
         for ns in WATCH_NS:
             found = {}
@@ -181,6 +188,19 @@ def reference_watch_set(jobs):
                 found[kind] = f"{min(known):.2f}" if known else "none"
             print(f"  ns {ns:2d} nb 0.{nb}: payload {found['pay']:>6s}  "
                   f"preamble {found['trunc']:>6s}")
+
+    # sync threshold against the marker, means over the cases of a level
+    print("watch set on the reference: level, mean Y, background over marker, full marker match")
+    for nb in WATCH_NB:
+        for ns in WATCH_NS:
+            sync = [results[f"{kind}_m{m}_ns{ns}_nb{nb}"][1] for kind in ("pay", "trunc")
+                    for m in WATCH_ORDERS]
+            sync = np.array([row for row in sync if row is not None], dtype=float)
+            if sync.size == 0:
+                print(f"  ns {ns:2d} nb 0.{nb}: no preset")
+                continue
+            print(f"  ns {ns:2d} nb 0.{nb}: Y {sync[:, 0].mean():6.2f}  background "
+                  f"{sync[:, 1].mean():5.2f}  marker {sync[:, 2].mean():6.1f}  ({len(sync)} cases)")
 
 
 def watch_set(sim, out, jobs):

@@ -34,6 +34,9 @@ END_TAIL       = 24000
 TAIL_LEAD      = 5
 TAIL_SECOND    = 20
 FLOOR_NS       = 0.5
+WEAKER_GAP     = 200
+BUDGET_SYMBOLS = 403
+HDRTAIL_LEFT   = (160, 200)
 LOCK_HOLD      = 4
 LEAD_SLIP      = -1
 LEAD_FOLD      = -2
@@ -173,6 +176,32 @@ def build(case, seed):
             tail = 256
         else:
             link.nb = int(fields[3][2:]) / 100
+    elif case.startswith("weaker_"):
+        # A dimmer burst soon after the declared end of a brighter one
+        link.ppm = float(rng.uniform(-50, 50))
+        symbols = code.symbols_per_cw(0)
+        first = burst(0, payload(0, rng, symbols=symbols), count=1)
+        first.ns = float(case.split("_")[1][2:])
+        second = burst(0, payload(0, rng, symbols=400),
+                       gap=int(rng.integers(0, WEAKER_GAP * TICKS_PER_WIN // 16)))
+        bursts = [first, second]
+        expect = {"frames": 2, "misses": 0, "new": 0, "resets": NO_RESETS, "presets": 2,
+                  "stop_symbols": symbols, "budget": True}
+        tail = 256
+    elif case.startswith("hdrtail"):
+        # A fold that starts late in the preamble, with the header in its
+        # second epoch. Zero header bits put their pulse in slot 0, as the
+        # preamble does, so the second epoch adds signal to the same bin.
+        link.ns = float(case.split("_")[1][2:])
+        link.ppm = float(rng.uniform(-50, 50))
+        left = HDRTAIL_LEFT[0] + int(rng.integers(0, HDRTAIL_LEFT[1] - HDRTAIL_LEFT[0] + 1))
+        skip = code.PREAMBLE_SYMS - -(-(left + TAIL_LEAD) * 8 // FRAME_SLOTS)
+        first = burst(0, payload(0, rng, symbols=400))
+        first.sym_slots, first.pulse = first.sym_slots[skip:], first.pulse[skip:]
+        bursts = [first]
+        expect = {"frames": 0, "misses": None, "new": 0, "resets": NO_RESETS}
+        lead = LEAD_FOLD
+        tail = END_TAIL
     elif case.startswith("tail"):
         # A preamble that fills the first epoch and ends early in the second
         link.ppm = float(rng.uniform(-50, 50))
@@ -328,11 +357,6 @@ class FieldLog:
             return first
         return self.first(first, (FIELD_NONE,))
 
-    def none_between(self, first, last):
-        if self.value(first) == FIELD_NONE:
-            return True
-        return any(first <= c <= last and v == FIELD_NONE for c, v in self.changes)
-
 
 class FlagLog:
     """Changes of a one-bit testbench signal, such as o_lock."""
@@ -406,8 +430,7 @@ def check(stream, expect, settings, log_rows, ncycles, quiet=False):
             errors.append(f"expected a preset in window {pred.window}, got {got}")
             break
         cycle, rate, phase, new, thr = got[1]
-        want_new = int(watch and not fields.none_between(fold_start, pred.window - 1))
-        want = (pred.window, pred.rate, pred.phase, want_new, pred.threshold)
+        want = (pred.window, pred.rate, pred.phase, int(pred.new), pred.threshold)
         if tuple(got[1]) != want:
             errors.append(f"preset: got cycle {cycle} rate {rate:08x} phase {phase:08x} new {new} "
                           f"thr {thr}, expected cycle {want[0]} rate {want[1]:08x} "
@@ -420,10 +443,13 @@ def check(stream, expect, settings, log_rows, ncycles, quiet=False):
         true_phase = (slot - burst) % FRAME_SLOTS
         diff = (phase / acq_ref.ONE_SLOT - true_phase + 10) % 20 - 10
         report.append(f"preset cycle {cycle} hyp {pred.hyp} bin {pred.bin} thr {thr} "
-                      f"S-S1 {pred.burst_signal} "
+                      f"G {pred.burst_signal} "
                       f"phase error {diff:+.3f} slot, preamble symbol {(slot - burst) / 20:.0f}")
         if abs(diff) > PHASE_TOL and (slot - burst) / 20 < code.PREAMBLE_SYMS:
             errors.append(f"preset phase {phase / acq_ref.ONE_SLOT:.3f} against true {true_phase:.3f}")
+        if expect.get("budget") and (slot - burst) / 20 > BUDGET_SYMBOLS:
+            errors.append(f"preset in cycle {cycle} comes {(slot - burst) / 20:.0f} symbols into "
+                          f"the preamble, after the {BUDGET_SYMBOLS} of the timing budget")
 
         # A stop of the NCO ends the sync and starts a new fold. A stop in
         # the cycle of the frame pulse still gives the pulse.

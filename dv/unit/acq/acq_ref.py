@@ -58,6 +58,7 @@ class Search:
     signal:     int
     total:      int
     added:      int
+    burst:      int
     threshold:  int
     search:     bool
     watch:      bool
@@ -66,14 +67,15 @@ class Search:
 
 @dataclass
 class Preset:
-    window:    int
-    rate:      int
-    phase:     int
-    hyp:       int
-    bin:       int
-    threshold: int
-    fold_start: int
+    window:       int
+    rate:         int
+    phase:        int
+    hyp:          int
+    bin:          int
+    threshold:    int
+    fold_start:   int
     burst_signal: int
+    new:          bool
 
 
 # -----------------------------------------------------------------------------
@@ -144,40 +146,52 @@ def peak_search(bins, settings, end_window=0, base_signal=None, burst_signal=Non
     detect = search and watch
     if base_signal is not None:
         detect = detect and added >= settings.det_min
-    threshold = max((added * settings.sync_floor + background * MARKER_BG) >> 10,
+    burst = max(added, base_signal or 0)
+    threshold = max((burst * settings.sync_floor + background * MARKER_BG) >> 10,
                     ((background * settings.sync_bg_mul) >> 10) + SYNC_BG_FLOOR)
     return Search(end_window, detect, h, b, peak, background, share, signal,
-                  fold_total, added, min(threshold, 1023), search, watch,
+                  fold_total, added, burst, min(threshold, 1023), search, watch,
                   burst_mul if burst_signal is not None else 0)
 
 
 def run_fold(events, fold_start, limit, settings, log=None, payload_end=None, burst_signal=0):
     """Epochs from a fold start until a preset or the window limit.
 
-    payload_end is given for a fold that starts on the Payload field, as the
-    first cycle after the start in which the field reads None. A fold that
-    starts or restarts in window R holds payload when the field reads
-    Payload in a cycle from R + 1 on, and its epochs are then judged with
-    the watch condition against the burst signal G.
+    payload_end is given for the watch fold, which starts on the Payload
+    field, as the first cycle from its start in which the field reads None.
+    The watch and its restarts are judged with the watch condition against
+    the burst signal G. The None restarts the fold cleared as the search in
+    the next window.
     """
     epoch = fold_start
     bins = np.zeros((HYPS, BINS), dtype=np.int64)
     second = False
     base = 0
-    while epoch + EPOCH_WINDOWS <= limit:
+    watch = payload_end is not None
+    while True:
+        nxt = epoch + EPOCH_WINDOWS
+
+        # burst ended while the watch runs
+        if watch and payload_end < nxt:
+            watch = False
+            second = False
+            bins[:] = 0
+            fold_start = epoch = payload_end + 1
+            continue
+        if nxt > limit:
+            return None
+
         bins = bins + fold_counts(events, fold_start, epoch, epoch + FOLD_WINDOWS)
         bins = np.minimum(bins, BIN_MAX)
-        nxt = epoch + EPOCH_WINDOWS
-        holds = payload_end is not None and payload_end >= fold_start + 2
         result = peak_search(bins, settings, epoch + FOLD_WINDOWS, base if second else None,
-                             burst_signal if holds else None,
+                             burst_signal if watch else None,
                              WATCH_SECOND if second else WATCH_FIRST)
         if log is not None:
             log.append(result)
         if result.detect and second:
             phase = (hyp_phase(result.hyp, fold_start, nxt) - (result.bin << BIN_SHIFT)) % SYM_NCO
             return Preset(nxt, RATES[result.hyp], phase, result.hyp, result.bin,
-                          result.threshold, fold_start, result.added)
+                          result.threshold, fold_start, result.burst, watch)
         if result.detect:
             second = True
             base = result.signal
@@ -186,18 +200,13 @@ def run_fold(events, fold_start, limit, settings, log=None, payload_end=None, bu
             bins[:] = 0
             fold_start = nxt
         epoch = nxt
-    return None
 
 
 # -----------------------------------------------------------------------------
 # Sync on an open-loop NCO
 # -----------------------------------------------------------------------------
-def sync_open_loop(events, preset, settings, limit):
-    """Sync search with the preset NCO and no loop correction.
-
-    Returns ('frame', window of the frame pulse, Sync symbol found) or
-    ('miss', window, symbols) or None when the limit comes first.
-    """
+def sync_counts(events, preset, settings, limit):
+    """Data slot counts of the Sync symbols on the preset NCO, saturated."""
     t0 = preset.window
     syms = settings.sync_window + 2
     last = min(limit, t0 + (syms + 2) * 20 * ONE_SLOT // preset.rate + 4)
@@ -209,16 +218,30 @@ def sync_open_loop(events, preset, settings, limit):
     keep = (sym >= 0) & (sym < syms) & (slot < 16)
     counts = np.zeros((syms, 16), dtype=np.int64)
     np.add.at(counts, (sym[keep], slot[keep]), 1)
-    counts = np.minimum(counts, COUNT_MAX)
+    return np.minimum(counts, COUNT_MAX)
+
+
+def marker_match(counts, s):
+    """D(s), the match of marker symbols 0 to 30 ending at Sync symbol s."""
+    match = 0
+    for i in range(CORR_SYMS):
+        k = s - 30 + i
+        if k >= 0:
+            match += counts[k][SYNC_TABLE[i]]
+    return int(match)
+
+
+def sync_open_loop(events, preset, settings, limit):
+    """Sync search with the preset NCO and no loop correction.
+
+    Returns ('frame', window of the frame pulse, Sync symbol found) or
+    ('miss', window, symbols) or None when the limit comes first.
+    """
+    counts = sync_counts(events, preset, settings, limit)
     for s in range(settings.sync_window):
-        match = 0
-        for i in range(CORR_SYMS):
-            k = s - 30 + i
-            if k >= 0:
-                match += counts[k][SYNC_TABLE[i]]
-        if match >= preset.threshold:
+        if marker_match(counts, s) >= preset.threshold:
             target = (s + 1) * SYM_NCO + FRAME_SLOT * ONE_SLOT
             offset = target - preset.phase
-            u = t0 + -(-offset // preset.rate)
+            u = preset.window + -(-offset // preset.rate)
             return ("frame", u + 2, s)
     return ("miss", None, settings.sync_window)
