@@ -78,7 +78,6 @@ module cpd_acq
   logic                     restart_r;
   logic                     second_r;
   logic                     watch_r;
-  logic                     payload_r;
   logic       [EPOCH_W-1:0] epoch_r;
   logic                     preset_r;
   logic                     new_preamble_r;
@@ -91,7 +90,6 @@ module cpd_acq
   logic                     outcome;
   logic                     outcome_watch;
   logic                     added_ok;
-  logic                     holds_payload;
   logic                     watching;
   logic                     judged;
   logic                     peak_detect;
@@ -111,19 +109,17 @@ module cpd_acq
   assign outcome_watch = peak_done ? peak_detect_watch : detect_watch_r;
   assign added_ok      = peak_done ? peak_added_ok : added_ok_r;
 
-  // A fold that has seen the Payload field since it started or restarted is
-  // judged on the watch condition, even after the burst has ended.
-  assign holds_payload = payload_r || (i_nco.field == FIELD_PAYLOAD);
-  assign judged        = holds_payload ? outcome_watch : outcome;
-
-  // New preamble reported only while the watched burst runs
   assign watching      = watch_r && (i_nco.field != FIELD_NONE);
+  assign judged        = watching ? outcome_watch : outcome;
 
+  // The end of the watched burst restarts the fold ahead of an epoch end in
+  // the same cycle, so a fold that holds payload never gives that preset.
   always_comb begin
     fold_start = 1'b0;
     fold_watch = 1'b0;
     case (state_r)
       ACQ_IDLE: fold_start = 1'b1;
+      ACQ_FOLD: fold_start = watch_r && (i_nco.field == FIELD_NONE);
       ACQ_SYNC: fold_start = miss || stopped;
       ACQ_FRAMED: begin
         fold_start = (i_nco.field == FIELD_PAYLOAD) || (i_nco.field == FIELD_NONE);
@@ -140,7 +136,6 @@ module cpd_acq
       restart_r      <= 1'b0;
       second_r       <= 1'b0;
       watch_r        <= 1'b0;
-      payload_r      <= 1'b0;
       epoch_r        <= '0;
       preset_r       <= 1'b0;
       new_preamble_r <= 1'b0;
@@ -154,19 +149,10 @@ module cpd_acq
         restart_r <= 1'b1;
         second_r  <= 1'b0;
         watch_r   <= fold_watch;
-        payload_r <= 1'b0;
         epoch_r   <= '0;
       end else if (state_r == ACQ_FOLD) begin
-        if (i_nco.field == FIELD_NONE) begin
-          watch_r <= 1'b0;
-        end
-        if (i_nco.field == FIELD_PAYLOAD) begin
-          payload_r <= 1'b1;
-        end
         if (epoch_end) begin
           epoch_r <= '0;
-          // The field of this cycle belongs to the ending fold, so the clear
-          // on a restart overrides the set above.
           if (second_r && judged && added_ok) begin
             state_r        <= ACQ_SYNC;
             fold_on_r      <= 1'b0;
@@ -175,7 +161,6 @@ module cpd_acq
           end else if (second_r || !judged) begin
             second_r  <= 1'b0;
             restart_r <= 1'b1;
-            payload_r <= 1'b0;
           end else begin
             second_r <= 1'b1;
           end
@@ -192,6 +177,7 @@ module cpd_acq
   logic [SUM4_W-1:0] base_signal_r;
   logic [SUM4_W-1:0] peak_signal;
   logic [SUM4_W-1:0] peak_added;
+  logic [SUM4_W-1:0] peak_gain;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart_r) begin
@@ -201,14 +187,14 @@ module cpd_acq
     end
   end
 
-  // Signal of the second epoch at the last preset, the burst signal G
+  // Burst signal G of the last preset
   logic [SUM4_W-1:0] burst_signal_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       burst_signal_r <= '0;
     end else if (preset_r) begin
-      burst_signal_r <= peak_added;
+      burst_signal_r <= peak_gain;
     end
   end
 
@@ -227,7 +213,7 @@ module cpd_acq
   // Search outcome of the current epoch
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || disable_now || !fold_on_r || epoch_end) begin
+    if (!i_rst_n || disable_now || !fold_on_r || epoch_end || restart_r) begin
       detect_r       <= 1'b0;
       detect_watch_r <= 1'b0;
       added_ok_r     <= 1'b0;
@@ -275,7 +261,7 @@ module cpd_acq
   cpd_acq_peak u_peak (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_abort       (!fold_on_r),
+      .i_abort       (!fold_on_r || restart_r),
       .i_start       (peak_start),
       .i_stream      (stream),
       .o_shift       (shift),
@@ -294,6 +280,7 @@ module cpd_acq
       .o_total       (peak_total),
       .o_signal      (peak_signal),
       .o_added       (peak_added),
+      .o_gain        (peak_gain),
       .o_added_ok    (peak_added_ok),
       .o_sync_thr    (sync_thr)
   );
@@ -413,10 +400,11 @@ module cpd_acq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_acq_preset |-> (sync_thr >= SYNC_THR_W'(SYNC_THR_MIN)));
 
-  // A fold that may report a new preamble is judged on the watch condition
-  a_watch_holds_payload :
+  // The watch fold restarts as the search once its burst has ended
+  a_watch_restart_on_none :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || disable_now)
-    ((state_r == ACQ_FOLD) && watching) |-> holds_payload);
+    ((state_r == ACQ_FOLD) && watch_r && (i_nco.field == FIELD_NONE))
+    |=> (restart_r && !watch_r && !second_r && (epoch_r == '0) && !o_acq_preset));
 `endif
 
 endmodule

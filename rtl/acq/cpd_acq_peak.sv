@@ -30,6 +30,7 @@ module cpd_acq_peak
     output logic [      TOTAL_W-1:0]            o_total,
     output logic [       SUM4_W-1:0]            o_signal,
     output logic [       SUM4_W-1:0]            o_added,
+    output logic [       SUM4_W-1:0]            o_gain,
     output logic                                o_added_ok,
     output logic [   SYNC_THR_W-1:0]            o_sync_thr
 );
@@ -251,25 +252,30 @@ module cpd_acq_peak
   localparam int NEED_W = ((SUM4_W > ACQ_DET_MIN_W) ? SUM4_W : ACQ_DET_MIN_W) + 1;
 
   logic [ SUM4_W-1:0] added_r;
+  logic [ SUM4_W-1:0] gain_r;
   logic               added_ok_r;
   logic [BGTHR_W-1:0] marker_bg_r;
   logic [BGTHR_W-1:0] bg_thr_r;
 
-  // The floor takes the signal of the second epoch alone, which the
-  // preamble fills, because the first may hold only part of it. The added
-  // signal is checked as S >= S1 + i_det_min, which keeps the compare off
-  // the end of the subtraction of S1.
+  // The added signal is checked as S >= S1 + i_det_min, and the larger of
+  // S - S1 and S1 is picked as S >= 2 * S1, which keeps both compares off the
+  // end of the subtraction of S1.
   always_ff @(posedge i_clk) begin
     logic [SUM4_W-1:0] signal;
     logic [PROD_W-1:0] level;
     logic              above_bg;
     logic [NEED_W-1:0] need;
-    signal   = (EST_BG_W'(peak_w_r) > est_bg_r) ? peak_w_r - SUM4_W'(est_bg_r) : '0;
-    level    = PROD_W'(i_det_bg_mul) * PROD_W'(est_bg_r);
-    above_bg = (PROD_W'(signal) << 4) >= level;
-    need     = NEED_W'(i_base_signal) + NEED_W'(i_det_min);
+    logic [SUM4_W-1:0] added;
+    logic [  SUM4_W:0] twice_base;
+    signal     = (EST_BG_W'(peak_w_r) > est_bg_r) ? peak_w_r - SUM4_W'(est_bg_r) : '0;
+    level      = PROD_W'(i_det_bg_mul) * PROD_W'(est_bg_r);
+    above_bg   = (PROD_W'(signal) << 4) >= level;
+    need       = NEED_W'(i_base_signal) + NEED_W'(i_det_min);
+    added      = signal - i_base_signal;
+    twice_base = (SUM4_W + 1)'(i_base_signal) << 1;
     signal_r    <= signal;
-    added_r     <= (signal > i_base_signal) ? signal - i_base_signal : '0;
+    added_r     <= (signal > i_base_signal) ? added : '0;
+    gain_r      <= ((SUM4_W + 1)'(signal) >= twice_base) ? added : i_base_signal;
     added_ok_r  <= (NEED_W'(signal) >= need) || (i_det_min == '0);
     marker_bg_r <= BGTHR_W'(bg_r) * BGTHR_W'(MARKER_BG);
     bg_thr_r    <= BGTHR_W'(bg_r) * BGTHR_W'(i_sync_bg_mul);
@@ -289,7 +295,7 @@ module cpd_acq_peak
     logic [MIDDLE_W-1:0] middle;
     logic [MIDDLE_W-1:0] lowest;
     logic [MIDDLE_W-1:0] thr;
-    floor  = FLOOR_W'(added_r) * FLOOR_W'(i_sync_floor);
+    floor  = FLOOR_W'(gain_r) * FLOOR_W'(i_sync_floor);
     middle = MIDDLE_W'(floor) + MIDDLE_W'(marker_bg_r);
     lowest = MIDDLE_W'(bg_thr_r) + (MIDDLE_W'(SYNC_THR_MIN) << BG_SHIFT);
     thr    = (middle > lowest) ? middle : lowest;
@@ -325,6 +331,7 @@ module cpd_acq_peak
   assign o_sync_thr     = sync_thr_r;
   assign o_signal       = signal_r;
   assign o_added        = added_r;
+  assign o_gain         = gain_r;
   assign o_added_ok     = added_ok_r;
 
   // ---------------------------------------------------------------------------
@@ -345,6 +352,13 @@ module cpd_acq_peak
   a_added_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) added_ok_r == (added_r >= $past(
       i_det_min
+  )));
+
+  a_gain_larger :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gain_r == ((added_r > $past(
+      i_base_signal
+  )) ? added_r : $past(
+      i_base_signal
   )));
 
   a_sync_thr_min :
