@@ -306,6 +306,19 @@ class _Replay:
         return self.controller.symbol_done(frame, symbol)
 
 
+class _RunOn:
+    """Controller that never ends the payload, to find where the NCO stops."""
+
+    def __init__(self, mode):
+        self.mode = mode
+
+    def header_done(self, frame):
+        return self.mode
+
+    def symbol_done(self, frame, symbol):
+        return False
+
+
 def settings_of(case):
     return Settings(**case.get("acq", {}))
 
@@ -370,7 +383,7 @@ def follow(scenario, stream, events, specs, settings, fold_start, limit, restart
     while True:
         watch_end = None
         if watching is not None:
-            watch_end = watching.stop_cycle + DESCRIPTOR_DELAY
+            watch_end = watch_stop + DESCRIPTOR_DELAY
         burst_signal = 0
         if watching is not None:
             burst_signal = watching.preset.burst_signal
@@ -430,6 +443,16 @@ def follow(scenario, stream, events, specs, settings, fold_start, limit, restart
         if frame.payload_cycle >= 0:
             fold_start = frame.payload_cycle + DESCRIPTOR_DELAY + 1
             watching = frame
+            watch_stop = frame.stop_cycle
+
+            # The NCO runs on past the declared payload until loss of signal
+            if frame.stop == rx.STOP_NORMAL:
+                runner_on = rx.FrameRunner(events, scenario.loop, _RunOn(frame.mode))
+                run_on = runner_on.run(preset.window, preset.rate, preset.phase, limit,
+                                       rx.STOP_DATA_END, sync=SyncSearch(preset, settings))
+                watch_stop = run_on.stop_cycle
+                log.append(f"burst {len(frames) - 1}: NCO runs on to {run_on.stop} at cycle"
+                           f" {watch_stop}")
         else:
             states.append((frame.stop_cycle + STATE_MARGIN, STATE_SEARCH))
             fold_start = frame.stop_cycle + DESCRIPTOR_DELAY + 1 + restart_delay
