@@ -13,7 +13,7 @@ ACQ_CASES  := ppm0 ppm_pos ppm_neg slip_pos slip_neg full8 nb0 bgonly miss srst 
 ACQ_LONG   := long16 long128 follow16 follow128
 ACQ_ENDS   := end_ns8_c2_nb00 end_ns8_c2_nb02 end_ns12_c3_nb05 next_ns8_c2_d2000 \
               next_ns8_c2_d5000 next_ns8_c2_d8000 next_ns8_c2_d11000 tail floor_nb00 floor_nb02 \
-              weaker_ns4 weaker_ns8 hdrtail_ns4
+              weaker_ns4 weaker_ns8 weakerlos_ns4 hdrtail_ns4
 ACQ_SEEDS  := 1 2 3 4
 ACQ_WATCH  := pay_m16_ns12_nb05 pay_m128_ns12_nb05 pay_m16_ns1_nb20 pay_m128_ns1_nb20 \
               trunc_m16_ns12_nb05 trunc_m128_ns12_nb05 trunc_m64_ns2_nb05 trunc_m32_ns1_nb20
@@ -50,7 +50,8 @@ $(addprefix test-acq-,$(ACQ_CASES) $(ACQ_WATCH)): test-acq-%: $(ACQ_BIN)
 # -----------------------------------------------------------------------------
 # The end_ cases give ns, the codeword count and nb in hundredths, the next_
 # cases ns, the codeword count and the least gap before the second burst in
-# slots. The weaker_ and hdrtail_ cases give the ns of the first burst.
+# slots. The weaker_, weakerlos_ and hdrtail_ cases give the ns of the first
+# burst.
 $(addprefix test-acq-,$(ACQ_LONG) $(ACQ_ENDS)): test-acq-%: $(ACQ_BIN)
 	@set -e; for seed in $(ACQ_SEEDS); do \
 	  out=$(ACQ_BUILD)/cases/$*-$$seed; \

@@ -176,8 +176,10 @@ def build(case, seed):
             tail = 256
         else:
             link.nb = int(fields[3][2:]) / 100
-    elif case.startswith("weaker_"):
-        # A dimmer burst soon after the declared end of a brighter one
+    elif case.startswith(("weaker_", "weakerlos_")):
+        # A dimmer burst soon after the declared end of a brighter one. The
+        # weaker_ cases stop the NCO at that end, the weakerlos_ cases leave
+        # it to loss of signal, which the new burst may come before.
         link.ppm = float(rng.uniform(-50, 50))
         symbols = code.symbols_per_cw(0)
         first = burst(0, payload(0, rng, symbols=symbols), count=1)
@@ -187,6 +189,8 @@ def build(case, seed):
         bursts = [first, second]
         expect = {"frames": 2, "misses": 0, "new": 0, "resets": NO_RESETS, "presets": 2,
                   "stop_symbols": symbols, "budget": True}
+        if case.startswith("weakerlos_"):
+            expect.update(new=None, stop_symbols=0)
         tail = 256
     elif case.startswith("hdrtail"):
         # A fold that starts late in the preamble, with the header in its
@@ -447,7 +451,8 @@ def check(stream, expect, settings, log_rows, ncycles, quiet=False):
                       f"phase error {diff:+.3f} slot, preamble symbol {(slot - burst) / 20:.0f}")
         if abs(diff) > PHASE_TOL and (slot - burst) / 20 < code.PREAMBLE_SYMS:
             errors.append(f"preset phase {phase / acq_ref.ONE_SLOT:.3f} against true {true_phase:.3f}")
-        if expect.get("budget") and (slot - burst) / 20 > BUDGET_SYMBOLS:
+        # The watch needs more of a dimmer preamble, so the budget holds for the search only
+        if expect.get("budget") and not new and (slot - burst) / 20 > BUDGET_SYMBOLS:
             errors.append(f"preset in cycle {cycle} comes {(slot - burst) / 20:.0f} symbols into "
                           f"the preamble, after the {BUDGET_SYMBOLS} of the timing budget")
 
