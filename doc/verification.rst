@@ -356,13 +356,22 @@ scenario. STATUS.STATE must read SEARCH every 32 cycles from 150 cycles
 after the end of each burst to 150 cycles before the next preset, and for
 2,000 cycles after the end of the second.
 
+A normal end of the burst is none of the frame ends of the Slot Assignment
+and Tracking chapter (End of a frame), so the NCO of cpd_track runs on past
+the declared payload until loss of signal, and the model follows it. The
+watch fold is judged on the watch condition until then, and restarts as
+the search when the field reads None. In burst-end-gap0 and burst-end-gap200 the second
+preamble comes before that loss of signal, and the watch reports it as a
+new preamble. In the other scenarios the search finds it.
+
 A fold that holds the last symbols of a payload and passed the search
 condition would give its preset about 740 windows after the end of the
 burst, which these reads cover. In the directed scenarios and
 burst-end-gap12000 the seeds were chosen so that such a fold of the first
 burst passes the search condition, and in burst-end-gap40000 a fold of the
-second, so that only the restart of the watch fold when its burst ends
-(Acquisition chapter, Fold timing) keeps them from a preset. The directed scenarios place
+second, so that only the watch condition and the restart of the watch fold
+at the loss of signal (Acquisition chapter, Fold timing and Watch
+condition) keep them from a preset. The directed scenarios place
 the first preamble in window 972 and 621 and the second in window 13,933 and
 13,588, where that preset falls just before the second preamble. The
 scenarios are listed in the following table, with the gap in slots from the
@@ -398,7 +407,8 @@ and offset in half of them. It runs the seeds in BURST_END_SEEDS (1 to 16
 by default), BURST_END_JOBS at a time, and writes one line per seed to
 ``build/top/burst-end-summary.txt``. Seeds 6 and 13 are the cases of
 burst-end-gap12000 and burst-end-gap40000. On this revision seeds 1 to 32
-passed (make top-burst-end with BURST_END_SEEDS set to 1 to 32).
+passed (make top-burst-end with BURST_END_SEEDS set to 1 to 16, then 17
+to 32).
 
 Random scenarios
 ----------------

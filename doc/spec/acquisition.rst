@@ -434,20 +434,19 @@ M = 16, and one at M = 128, for each of 4 seeds at ns = 2 and nb = 0.05.
 The watch must report no new preamble in any of them.
 
 For the same seeds it sends one burst of one codeword at M = 16 and one at
-M = 128 that ends at its declared length, where the testbench stops the
-NCO as cpd_ctl does, followed 0 to 200 slots later by a new burst
-(test-acq-follow16 and test-acq-follow128). The fold that runs at the end
-holds the last 103 to 104 windows of payload at M = 16 and 158 to 161 at
-M = 128, and it goes on under the watch condition. In all 8 runs that fold
-found the new burst, with its preset between preamble symbols 262 and 293,
-which is within the span of the first acquisition.
+M = 128 that ends at its declared length, where the testbench stops the NCO
+as a stop from cpd_ctl would, followed 0 to 200 slots later by a new burst
+(test-acq-follow16 and test-acq-follow128). The watch fold restarted as the
+search when the field read None, and in all 8 runs the search found and
+framed the new burst, with its preset between preamble symbols 327 and 335.
 
 make test also sends bursts of two or three codewords at M = 16 and ns = 8
 or 12 that end at their declared length, for 4 seeds each. At these levels
-the search condition alone often passes the fold that holds the end of the
+the search condition alone often passes a fold that holds the end of the
 payload, and its second epoch would then give a preset with S − S1 near 0.
-The cases of the following table check the rules that prevent this. All of
-them passed.
+The restart of the watch fold when its burst ends, the S − S1 rule and the
+sync threshold from G prevent this. The cases of the following table check
+them, and all of them passed.
 
 ======================= ====================================================
 Target                  Case and result
@@ -456,14 +455,31 @@ test-acq-end_*          3,000 windows of background alone at nb = 0, 0.02
                         and 0.05 after the end. No preset followed in the 12
                         runs.
 test-acq-next_*         A new burst at nb = 0.02, 2,000 to 11,200 slots after
-                        the end. The fold that held the payload restarted at
-                        the first epoch end after the burst end, and the
-                        search found and framed every new burst of the 16
-                        runs, with its preset between preamble symbols 314
-                        and 369.
+                        the end. The watch fold restarted as the search when
+                        the testbench stopped the NCO, and the search found
+                        and framed every new burst of the 16 runs, with its
+                        preset between preamble symbols 229 and 284.
+test-acq-weaker_*       One codeword at ns = 4 or 8, stopped at its declared
+                        length, and 0 to 200 windows later a new burst at
+                        ns = 2 and nb = 0.05, which must be framed with its
+                        preset within the 403 preamble symbols of the Timing
+                        budget. The 8 presets of the new bursts came between
+                        preamble symbols 260 and 326.
+test-acq-weakerlos_ns4  As test-acq-weaker_* at ns = 4, but the testbench
+                        does not stop the NCO, so loss of signal ends the
+                        first burst unless the new one comes first. In 3 of
+                        the 4 runs the search found the new burst after the
+                        loss of signal, and in one the watch found it. The
+                        presets came between preamble symbols 285 and 321.
 test-acq-tail           A preamble that fills the first epoch of a fold and
                         ends within 20 windows of its second. No preset came
                         in the 4 runs.
+test-acq-hdrtail_ns4    A fold that starts 160 to 200 windows before the
+                        preamble ends at ns = 4, so that the header, 12 of
+                        whose 16 bits are zero, lies in its second epoch.
+                        Each of the 4 runs gave a preset with Y from G = S1,
+                        and its sync search ended without a frame pulse when
+                        loss of signal stopped the NCO.
 test-acq-floor_*        ns = 0.5 at nb = 0 and 0.02, so that the second term
                         of the sync threshold can decide. The 11 presets gave
                         Y = 8 at nb = 0 and 9 at nb = 0.02, equal to the
@@ -491,11 +507,11 @@ preset is checked against the reference as above. make test runs 8 of
 these cases.
 
 In the RTL run all 80 cases passed, and 38 of the new bursts were found by
-the watch. In the other two, cpd_track had ended the cut burst on a loss of
-signal first. One was then found by the fold that held the end of the cut
-payload, judged on the watch condition, and the other by the search after
-that fold had restarted. At every level the least preamble
-margin of the RTL runs was within 0.03 of that of the reference.
+the watch. In the other two (M = 16 at ns = 1 and 4, nb = 0.05), cpd_track
+had ended the cut burst on a loss of signal first, and the search that
+restarted on the None found the new burst, with its preset at preamble
+symbol 355 and 360. At every level the least preamble margin of the RTL
+runs was within 0.03 of that of the reference.
 
 Ports
 -----

@@ -42,7 +42,10 @@ def reference_burst(seed, settings):
         return False, link.ppm, "no preset within the preamble", None
     start = acq_case.truth_position(stream, preset.window) - stream.burst_first[0]
     rate_error = (preset.rate / acq_ref.NOMINAL_RATE - 1.0) * 1e6 - link.ppm
-    stats = (start / acq_case.FRAME_SLOTS, rate_error)
+    counts = acq_ref.sync_counts(events, preset, settings, limit)
+    best = max(acq_ref.marker_match(counts, s) for s in range(settings.sync_window))
+    stats = (start / acq_case.FRAME_SLOTS, rate_error, best - preset.threshold, seed, best,
+             preset.threshold)
     outcome = acq_ref.sync_open_loop(events, preset, settings, limit)
     if outcome[0] != "frame":
         return False, link.ppm, "sync missed", stats
@@ -275,6 +278,9 @@ def main():
         errors = np.abs([x[1] for x in stats])
         print(f"reference: preset at preamble symbol {symbols.min():.0f} to {symbols.max():.0f}, "
               f"rate error median {np.median(errors):.1f} ppm, largest {errors.max():.1f} ppm")
+        least = min(stats, key=lambda x: (x[2], x[3]))
+        print(f"reference: least margin of the best marker match over Y {least[2]}, "
+              f"{least[4]} against {least[5]} (seed {least[3]})")
     failed |= locked < need or false_syncs > FALSE_LIMIT
 
     # RTL

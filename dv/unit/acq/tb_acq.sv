@@ -144,7 +144,7 @@ module tb_acq;
   );
 
   // ---------------------------------------------------------------------------
-  // Burst end at the declared length, as cpd_ctl gives it
+  // NCO stop after the declared payload, as a stop from cpd_ctl
   // ---------------------------------------------------------------------------
   int stop_symbols;
   int payload_done;

@@ -229,9 +229,12 @@ runs.
 The tracking and acquisition figures were measured on the release RTL with
 the gain schedule restarted at header symbol 0 after an acquisition preset.
 `make acq-acceptance` ran with the 3 jobs of its rule on the units it
-drives (cpd_acq, cpd_ingest and cpd_track), with a fold that holds payload
-judged on the watch condition until it restarts, and gave the figures of
-the table above. The reference alone framed 199 of the 200 bursts.
+drives (cpd_acq, cpd_ingest and cpd_track), with the watch fold restarted
+as the search when its burst ends and the sync threshold taken from
+G = max(S − S1, S1), and gave the figures of the table above in 630 s. The
+reference alone framed 199 of the 200 bursts. Two of the 40 new bursts of
+the watch set came after a loss of signal had ended the cut burst, and the
+search found them.
 
 The FER run uses up to 600 codewords a point on a 0.1 dB grid and a
 maximum-likelihood fit of the waterfall (`dv/model/fer.py`). It was not
@@ -702,9 +705,10 @@ its specified operating range.
   not proved with the real engines (induction at k = 24 did not finish).
   Rows 21 and 23 are waived by written argument in `dv/mutants/waivers.txt`,
   without an eqy proof, because the differences are sequential.
-- `test-acq-accept-subset` passes seed 3 with no margin: the unit bench's
-  reference receiver, which has no tracking loop, finds a best marker match
-  of 29 against a threshold of 29 at that seed's 37 ppm offset.
+- `test-acq-accept-subset` passes seed 3 with a margin of one count: the
+  unit bench's reference receiver, which has no tracking loop, finds a best
+  marker match of 29 against a threshold of 28 at that seed's 37 ppm offset
+  (`make test-acq-accept-subset`).
 - One acquisition unit run of the watch set at M=32, ns=12, nb=0.05 was
   seen to stop on a cpd_ingest assertion during development of the sync
   threshold change. It did not come back in 294 runs of that case and its
