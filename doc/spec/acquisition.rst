@@ -106,6 +106,10 @@ Burst ended                    First cycle in which the field reads None while
                                the watch fold runs
 ============================== ================================================
 
+A None first read in the last cycle of an epoch restarts the fold, and that
+epoch gives no preset. One first read in the cycle of a preset comes after
+the fold has stopped, and the preset stands.
+
 In the block, i_enable is high while CTRL.FT_EN is clear, whatever
 CTRL.ENABLE holds, because a preamble found during a payload must end that
 burst even when bursts are not followed. A write of CTRL.ENABLE therefore
@@ -341,12 +345,12 @@ preset could shrink before the watch would miss it.
 ================== ============== ===============
 Link               Payload margin Preamble margin
 ================== ============== ===============
-ns = 12, nb = 0.05 2.35           2.84
+ns = 12, nb = 0.05 2.41           2.84
 ns = 1, nb = 0.2   1.17           2.33
 ================== ============== ===============
 
 At the dimmest level the search condition rejects all of those payload
-epochs as well. The payload margin is also 1.16 at ns = 1 and nb = 0.05,
+epochs as well. The payload margin is also 1.27 at ns = 1 and nb = 0.05,
 and at least 1.33 at every other tested level.
 
 Settings
