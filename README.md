@@ -723,7 +723,14 @@ its specified operating range.
   prints the simulator's error lines.
 - A new burst whose signal is below about 0.4 times that of the current
   burst can be missed by the new-preamble watch, and then ends the current
-  burst by loss of signal instead.
+  burst by loss of signal instead. The watch runs on after a burst that
+  ends at its declared length until loss of signal ends its frame, so a
+  weak new burst that arrives in that span is found only by the search
+  that starts at the loss of signal. When its light keeps the old frame
+  from going dark, no loss of signal comes and the new burst is not
+  framed. The unit case of a new burst at a quarter of the old signal
+  (test-acq-weaker_ns8) stops the old frame from the testbench for that
+  reason.
 - CNT_DEC_BUSY is checked exactly only for its range. The live-path
   scenarios bound it from below by the phase lengths and, at M=16 with the
   output always ready, from above by the latency bound; the other
