@@ -228,6 +228,11 @@ runs.
 
 The tracking and acquisition figures were measured on the release RTL with
 the gain schedule restarted at header symbol 0 after an acquisition preset.
+`make track-acceptance` ran on the acquisition rules before their last
+revision (the watch fold restarted when its burst ends, the sync threshold
+from G). Its cases through acquisition (acq16, acq128, stress128,
+shortacq16 and shortacq128, 260 runs) were run again on the final RTL with
+the script of that target and gave the same figure in every run.
 `make acq-acceptance` ran with the 3 jobs of its rule on the units it
 drives (cpd_acq, cpd_ingest and cpd_track), with the watch fold restarted
 as the search when its burst ends and the sync threshold taken from
