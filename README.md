@@ -213,7 +213,7 @@ Accuracy figures are 10·log10(ns) at nb = 0.05 per slot.
 | False syncs in background-only bursts | at most 1 of 200 | 0 of 200 | `make acq-acceptance` |
 | New-preamble watch set (M = 16 to 128, ns = 1 to 12, nb = 0.05 and 0.2) | no false watch, every new burst found | 80 of 80 cases | `make acq-acceptance` |
 | RMS slot-phase error from the first symbol with o_lock set to the end of the burst, 1 ppm/s drift, 8 cases at 20 seeds and the short bursts through acquisition at M=16 and M=128 at 100 | at most 0.03 slot | 339 of 360 runs within, no slip, mean 0.0120 to 0.0236 a case, worst 0.0576 (shortacq128, seed 19) | `make track-acceptance` |
-| Setup and hold slack of the joined cpd_top at 3.0 ns, slow corner, before placement | no negative slack | +860 ps setup, +32.6 ps hold | `make synth-top` |
+| Setup and hold slack of the joined cpd_top at 3.0 ns, slow and fast corners, before placement, no path excluded | no negative slack | +860.2 ps setup, +1.4 ps hold (fast corner); soft reset and i_rst_n paths at least +1,535.1 ps setup and +43.7 ps hold | `make synth-top` |
 | Unit layouts at 3.0 ns, both corners | no negative slack, every net routed, no DRC | 13 layouts clean | `make pnr`, `make pnr-report` |
 
 The stress cases of `make track-acceptance` run at drifts thousands of
@@ -288,17 +288,18 @@ state of the table is given in Testing.
 
 ### Synthesis
 
-cpd_top is synthesized bottom-up with the stock ASAP7 flow at the slow
-corner before placement, 3.0 ns clock (`make synth-top`). One run of the
-whole design does not fit this machine, because the front end gives each of
-the 16 inner engines its own copy and the run needs more than 8 GB and three
-hours. Each unit is therefore synthesized on its own at its default
-parameters, which are those of cpd_top (MAX_M = 128, EN_ACQ = 1). cpd_inner
-is synthesized with its engines as black boxes, and the engine once for each
-distinct behaviour that ENGINE selects (ENGINE = 0, 1, 2 and 15 stand for
-all 16). The small units are flattened, and cpd_cwbuf, cpd_acq, cpd_outer
-and cpd_llrmem keep their module hierarchy. The top level is synthesized
-with every unit as a black box.
+cpd_top is synthesized bottom-up with the stock ASAP7 flow before placement,
+3.0 ns clock, and timed at the slow (WC) and fast (BC) corners
+(`make synth-top`). One run of the whole design does not fit this machine,
+because the front end gives each of the 16 inner engines its own copy and
+the run needs more than 8 GB and three hours. Each unit is therefore
+synthesized on its own at its default parameters, which are those of
+cpd_top (MAX_M = 128, EN_ACQ = 1). cpd_inner is synthesized with its
+engines as black boxes, and the engine once for each distinct behaviour
+that ENGINE selects (ENGINE = 0, 1, 2 and 15 stand for all 16). The small
+units are flattened, and cpd_cwbuf, cpd_acq, cpd_outer and cpd_llrmem keep
+their module hierarchy. The top level is synthesized with every unit as a
+black box.
 
 `syn/stitch.py` joins the netlists into one hierarchical netlist. It drops
 the parameter lists of the black-box instances, points each engine instance
@@ -311,51 +312,72 @@ not optimized across unit boundaries. The joined netlist is left at
 checks read it. `SYN_JOBS` (default 2) sets how many unit runs go side by
 side.
 
-The runs gave the figures below on the release RTL, before the shared
-definitions moved into the packages. `make equiv` proved every module
-changed by that move equivalent to the synthesized text (see Testing).
-Time and peak memory are those of Yosys, except for the joined cpd_top,
-where they are those of OpenSTA. The times were measured with two runs side
-by side on a machine shared with two layouts and test runs. Every timed run
-meets 3.0 ns. The whole run took 11,812 s, most of it in cpd_acq and
-cpd_outer.
+No path is excluded from timing. Every run reports, at each corner, the
+worst setup and hold slack of the paths into the soft reset copies, of the
+paths from each copy to its loads, of the paths from i_rst_n, and in
+cpd_ctl and cpd_top of the paths from i_rst_n to the AXI4-Lite ready and
+valid outputs (`syn/sta.tcl`, section reset). A run fails on a missing
+section or group.
 
-| Run | Cells | Flops | Macros | Time (s) | Peak memory (MB) | Worst setup slack (ps) |
-|---|---|---|---|---|---|---|
-| cpd_ingest | 10,567 | 930 | | 86 | 186 | +1,614 |
-| cpd_track | 8,513 | 986 | | 44 | 176 | +1,750 |
-| cpd_acq | 132,081 | 11,136 | | 4,403 | 1,030 | +1,102 |
-| cpd_chest | 9,563 | 613 | | 51 | 178 | +1,817 |
-| cpd_cwbuf | 74,794 | 3,365 | 384 fakeram7_128x64 | 358 | 263 | +860 |
-| cpd_inner, engines as black boxes | 32,305 | | 46 fakeregfile_32x46 | 140 | 222 | not timed alone |
-| cpd_inner_engine, ENGINE = 0 | 58,794 | 6,630 | | 631 | 449 | +1,490 |
-| cpd_inner_engine, ENGINE = 1 (odd engines) | 58,826 | 6,630 | | 637 | 467 | +1,523 |
-| cpd_inner_engine, ENGINE = 2 (even engines) | 58,596 | 6,630 | | 732 | 467 | +1,521 |
-| cpd_inner_engine, ENGINE = 15 | 58,414 | 6,630 | | 737 | 467 | +1,480 |
-| cpd_outer | 475,931 | 75,396 | | 3,997 | 1,169 | +1,387 |
-| cpd_dbuf | 8,369 | 538 | 6 fakeregfile_64x64 | 43 | 175 | +1,159 |
-| cpd_seq | 1,745 | 377 | | 10 | 160 | +1,583 |
-| cpd_llrmem | 585,182 | 101,952 | | 1,640 | 945 | +1,761 |
-| cpd_ctl | 12,040 | 1,935 | | 60 | 182 | +1,672 |
-| cpd_top, units as black boxes | 12 | | | 8 | 173 | not timed alone |
-| cpd_top, joined | 2,290,237 | 303,617 | 436 | 534 | 8,088 | +860 (hold +32.6) |
+The runs gave the figures below on the current RTL. Time and peak memory
+are those of Yosys, except for the joined cpd_top, where they are those of
+OpenSTA. The unit runs went three to five side by side on a machine shared
+with layouts and test runs. cpd_acq was synthesized again after the last
+revision of its rules, and the join and its timing were repeated with it.
+Every timed run meets 3.0 ns at both corners, with no negative hold slack.
+Hold is timed without a clock tree and before hold repair.
 
-The worst path of the joined cpd_top is the same one as in cpd_cwbuf. The
-worst path leaving each unit is given in the table below.
+| Run | Cells | Flops | Macros | Time (s) | Peak memory (MB) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) |
+|---|---|---|---|---|---|---|---|---|---|
+| cpd_ingest | 10,599 | 931 | | 59 | 186 | +1,672.8 | +32.6 | +2,231.6 | +36.7 |
+| cpd_track | 8,389 | 987 | | 30 | 176 | +1,506.8 | +32.6 | +1,789.4 | +42.1 |
+| cpd_acq | 126,355 | 11,151 | | 2,107 | 1,065 | +1,068.7 | +32.6 | +1,762.8 | +36.7 |
+| cpd_chest | 9,696 | 614 | | 42 | 178 | +1,798.3 | +58.2 | +2,124.6 | +43.2 |
+| cpd_cwbuf | 74,667 | 3,366 | 384 fakeram7_128x64 | 114 | 264 | +860.2 | +51.2 | +2,082.0 | +37.8 |
+| cpd_inner, engines as black boxes | 32,712 | | 46 fakeregfile_32x46 | 86 | 239 | not timed alone | | | |
+| cpd_inner_engine, ENGINE = 0 | 58,759 | 7,055 | | 247 | 468 | +1,473.1 | +32.6 | +1,964.6 | +36.7 |
+| cpd_inner_engine, ENGINE = 1 (odd engines) | 59,711 | 7,055 | | 240 | 449 | +1,495.2 | +32.6 | +1,967.6 | +36.7 |
+| cpd_inner_engine, ENGINE = 2 (even engines) | 57,777 | 7,055 | | 277 | 468 | +1,486.6 | +32.6 | +1,967.1 | +36.7 |
+| cpd_inner_engine, ENGINE = 15 | 57,728 | 7,055 | | 296 | 467 | +1,504.2 | +32.6 | +1,976.1 | +36.7 |
+| cpd_outer | 481,601 | 75,903 | | 1,090 | 1,099 | +1,405.7 | +58.2 | +1,986.9 | +36.7 |
+| cpd_dbuf | 8,006 | 539 | 6 fakeregfile_64x64 | 30 | 176 | +1,123.3 | +58.2 | +1,774.6 | +13.2 |
+| cpd_seq | 1,749 | 378 | | 4 | 161 | +1,582.8 | +54.2 | +1,693.8 | +44.1 |
+| cpd_llrmem | 585,182 | 101,952 | | 996 | 946 | +1,761.2 | +75.0 | +2,087.2 | +37.2 |
+| cpd_ctl | 12,058 | 1,935 | | 29 | 181 | +1,438.3 | +51.2 | +1,626.2 | +36.7 |
+| cpd_top, units as black boxes | 12 | | | 5 | 173 | not timed alone | | | |
+| cpd_top, joined | 2,289,902 | 313,267 | 436 | 362 | 10,403 | +860.2 | +32.6 | +1,671.8 | +1.4 |
+
+The worst setup path of the joined cpd_top is the same one as in cpd_cwbuf.
+The reset paths of the joined cpd_top are given in the table below. The
+soft reset has 26 copies, one in cpd_ctl, one at the boundary of each unit
+it resets and one in each inner engine. The paths into the copies include
+the next state of the soft reset, which cpd_ctl decodes from the AXI4-Lite
+write in the cycle in which it is accepted and which crosses the block to
+every copy.
+
+| Paths | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) |
+|---|---|---|---|---|
+| Into the soft reset copies | +1,884.2 | +58.2 | +2,154.6 | +53.8 |
+| From the soft reset copies to their loads | +2,188.1 | +131.2 | +2,605.7 | +61.2 |
+| From i_rst_n | +1,535.1 | +43.7 | +1,671.8 | +47.8 |
+| From i_rst_n to the AXI4-Lite ready and valid outputs | +1,535.1 | +106.6 | +1,671.8 | +78.4 |
+
+The worst path leaving each unit at the slow corner is given in the table
+below.
 
 | From | To | Worst setup slack (ps) |
 |---|---|---|
-| cpd_inner, engine mode register | cpd_llrmem, lane storage | +1,415 |
-| cpd_track, NCO | cpd_acq, sync marker search | +1,601 |
-| cpd_seq, CRC rate register | cpd_dbuf, register file read address | +1,602 |
-| cpd_outer, decision word | cpd_dbuf, register file read address | +1,670 |
-| cpd_ctl, sync floor register | cpd_acq, sync threshold | +1,897 |
-| cpd_acq, state | cpd_ctl, counters | +2,191 |
-| cpd_dbuf, CRC done | cpd_cwbuf, half-buffer state | +2,231 |
-| cpd_ingest, slot count | cpd_track, loop | +2,234 |
-| cpd_cwbuf, codeword accepted | cpd_ctl, counters | +2,258 |
-| cpd_llrmem, read data | cpd_outer, engine LLR register | +2,460 |
-| cpd_chest, estimate valid | cpd_cwbuf, descriptor | +2,629 |
+| cpd_seq, CRC rate register | cpd_dbuf, register file read address | +1,582 |
+| cpd_track, NCO | cpd_acq, sync marker search | +1,549 |
+| cpd_ctl, from i_rst_n | AXI4-Lite write response valid | +1,535 |
+| cpd_outer, decision word | cpd_dbuf, register file read address | +1,674 |
+| cpd_acq, preset | cpd_track, loop integral | +2,158 |
+| cpd_dbuf, CRC done | cpd_cwbuf, half-buffer state | +2,216 |
+| cpd_inner, schedule done | cpd_cwbuf, half-buffer state | +2,232 |
+| cpd_ingest, slot count | cpd_track, loop | +2,241 |
+| cpd_cwbuf, descriptor pointer | cpd_cwbuf, descriptor, through a unit output | +2,254 |
+| cpd_chest, estimate valid | cpd_cwbuf, descriptor | +2,631 |
+| cpd_llrmem, read data | cpd_inner, engine write-back data | +2,635 |
 
 Storage against the plan's budget is given below.
 
