@@ -45,9 +45,8 @@ of the specification are given under Measured results and in the
 controller's section with the make target that gave each. The misses are
 listed with their best figures under Known issues: the tracking error in 21
 of 360 runs at 1 ppm/s, the top-level test of the synthesized decoder,
-which has not passed, the joined synthesis not rerun after the registers
-between decoder units were added, the CI time on 2 cores, and the layouts
-named under Layout. No known issue is a data corruption or a hang of either
+which has not passed, the CI time on 2 cores, and the layouts named under
+Layout. No known issue is a data corruption or a hang of either
 block in its specified operating range.
 
 ## Layout
@@ -494,12 +493,11 @@ Verilator build with two-state flops and C++ at -O0 took 470 s of CPU time
 at a peak of 2.51 GB and runs 0.27 ms a cycle, where a flat build took
 509 s at 2.48 GB in one process. A flat Verilator build of cpd_top would need about 60 GB in one process.
 
-`make netlist-xcheck-top` passed on the joined netlist of this release's
-`make synth-top` (2,290,237 cells). From unknown initial state, none of the
+`make netlist-xcheck-top` passed on the joined netlist of the current
+`make synth-top` (2,289,902 cells). From unknown initial state, none of the
 10 control outputs of cpd_top (the AXI4-Lite ready, valid and response
 outputs and the AXI4-Stream valid, last and user outputs) was unknown in
-the 64 cycles after 16 to 19 cycles of reset. The run took 417 s of CPU time
-(7.5 minutes) at a peak of 6.7 GB.
+the 64 cycles after 16 to 19 cycles of reset. The run took 188 s.
 
 `make netlist-test-top` has not passed on the joined netlist (see Known
 issues). Engines of one variant share a module, so the netlist holds
@@ -628,32 +626,24 @@ its specified operating range.
   and the one `make netlist-test-top` run was ended by the out-of-memory
   killer at 16.4 GB in Verilator's first pass over the whole netlist. The
   build is estimated at about 11,600 s of CPU time. The reset X check of
-  the same netlist passes (`make netlist-xcheck-top`). No third attempt was
-  made in this release, because `make synth-top` was not rerun after the
-  registers between decoder units were added, and a joined netlist of the
-  current RTL does not exist.
-- Every decoder layout of the table under Layout is clean at both corners,
-  but cpd_pnr_outer is of the RTL before the registers between decoder
-  units.
-- Paths between units are timed only before placement, in the joined
-  netlist of `make synth-top`, which has not been rerun since the three
-  paths that crossed the decoder with no register got one each: the LLR
-  read crossbar to the outer engines is registered after the lane pick in
-  cpd_outer, the inner engines' LLR requests at the output of the route in
-  cpd_inner, and the window and alpha RAM data of cpd_inner at the input of
-  every inner engine (Decoder chapter, Registers between units). An inner
-  phase is 3 cycles longer and an outer phase 1 cycle longer for it. The
-  cross-unit slacks under Synthesis are therefore those of the earlier RTL.
-  The changed units were synthesized alone on the new RTL, with the port
-  delays of the SDC standing in for their neighbours.
-  `make synth DESIGN=cpd_outer` meets 3.0 ns with +1,405.7 ps (482,756
-  cells, 75,902 flops), and `make synth DESIGN=cpd_inner_engine SYN_HIER=0
-  SYN_PARAMS="ENGINE 0"` with +1,481.5 ps (59,112 cells, 7,054 flops).
-  cpd_inner with its engines as black boxes (34,322 cells, `make
-  synth-netlist DESIGN=cpd_inner SYN_HIER=0 SYN_BLACKBOXES=cpd_inner_engine`)
-  is not timed alone, so the route into its output register is not timed.
-  Engine variants 1, 2 and 15 and cpd_llrmem, which is unchanged, were not
-  rerun.
+  the joined netlist of the current RTL passes (`make netlist-xcheck-top`).
+  No third attempt was made on that netlist, which was ready late in the
+  last session while layouts and test runs held most of the machine's
+  memory.
+- Paths between units are timed only before placement, at both corners,
+  in the joined netlist of `make synth-top`, with no clock tree and no
+  hold repair, so the fast-corner hold slack of +1.4 ps there is not a
+  placed figure. Among these paths is the next state of the soft reset,
+  which cpd_ctl decodes from the AXI4-Lite write in the cycle in which it
+  is accepted and which reaches the 26 soft reset copies across the block
+  (+1,884.2 ps setup before placement). The fan-out of each copy is timed
+  in the layouts of the units laid out whole and of cpd_pnr_outer. The
+  copies in cpd_inner, cpd_cwbuf and cpd_acq, and in the inner engines,
+  drive blocks whose layouts take the soft reset as a port with the SDC's
+  input delay, so their fan-out is timed only in the joined netlist.
+- The soft reset copy is the same seven-line register in each of the ten
+  modules that hold one, written out in each instead of one shared module,
+  because the synthesis and layouts above were run on this form.
 - Fine-pointing controller: the whole-block layout has not finished after
   one run (see Fine-pointing controller), the best figure being +695.8 ps
   of setup slack at the slow corner after global routing.
