@@ -638,9 +638,9 @@ its specified operating range.
   is accepted and which reaches the 26 soft reset copies across the block
   (+1,884.2 ps setup before placement). The fan-out of each copy is timed
   in the layouts of the units laid out whole and of cpd_pnr_outer. The
-  copies in cpd_inner, cpd_cwbuf and cpd_acq, and in the inner engines,
-  drive blocks whose layouts take the soft reset as a port with the SDC's
-  input delay, so their fan-out is timed only in the joined netlist.
+  fan-out of the copies in cpd_inner, cpd_cwbuf and cpd_acq and in the
+  inner engines is timed only in the joined netlist, because those units
+  are laid out as elements or blocks that do not hold the copy.
 - The soft reset copy is the same seven-line register in each of the ten
   modules that hold one, written out in each instead of one shared module,
   because the synthesis and layouts above were run on this form.
