@@ -414,48 +414,48 @@ The finished layouts are listed below (`make pnr LAYOUT=<name>`, then
 
 | Layout | Cells | Area (µm²) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | Unrouted | DRC |
 |---|---|---|---|---|---|---|---|---|---|
-| cpd_seq | 2,230 | 297 | 0.47 | +1,469.7 | +5.4 | +1,636.6 | +22.9 | 0 | 0 |
-| cpd_chest | 9,139 | 1,139 | 0.40 | +1,369.5 | +24.1 | +2,172.4 | +28.7 | 0 | 0 |
-| cpd_ctl | 13,079 | 1,763 | 0.43 | +1,293.5 | +26.2 | +1,618.6 | +23.1 | 0 | 0 |
-| cpd_track | 9,699 | 1,219 | 0.44 | +1,586.7 | +14.7 | +1,746.9 | +21.8 | 0 | 0 |
+| cpd_seq | 2,242 | 298 | 0.47 | +1,472.1 | +9.4 | +1,641.9 | +26.6 | 0 | 0 |
+| cpd_chest | 9,236 | 1,152 | 0.40 | +1,357.1 | +24.5 | +2,174.7 | +26.5 | 0 | 0 |
+| cpd_ctl | 13,057 | 1,759 | 0.43 | +1,113.2 | +30.2 | +1,492.5 | +25.4 | 0 | 0 |
+| cpd_track | 9,542 | 1,205 | 0.45 | +1,349.9 | +16.4 | +1,751.3 | +19.3 | 0 | 0 |
 | cpd_ingest | 12,037 | 1,493 | 0.44 | +1,294.9 | +47.1 | +2,134.1 | +28.4 | 0 | 0 |
 | cpd_pnr_acq_fold | 12,160 | 1,597 | 0.41 | +1,458.7 | +31.4 | +1,651.9 | +25.1 | 0 | 0 |
 | cpd_inner_recur | 1,054 | 137 | 0.43 | +540.8 | +8.2 | +1,238.1 | +28.4 | 0 | 0 |
 | cpd_inner_branch | 8,917 | 1,181 | 0.42 | +1,518.6 | +22.8 | +2,018.6 | +23.0 | 0 | 0 |
 | cpd_dbuf (6 macros) | 9,875 | 2,535 | 0.42 | +689.7 | +65.8 | +1,575.5 | +15.9 | 0 | 0 |
 | cpd_pnr_cw_bank (6 macros) | 2,783 | 2,477 | 0.43 | +2,065.1 | +79.2 | +2,226.1 | +10.6 | 0 | 0 |
-| cpd_pnr_outer | 29,173 | 4,083 | 0.41 | +1,231.6 | +62.6 | +2,103.9 | +27.7 | 0 | 0 |
+| cpd_pnr_outer | 29,487 | 4,129 | 0.41 | +1,213.7 | +63.0 | +2,174.6 | +30.6 | 0 | 0 |
 | cpd_pnr_llr_bank | 35,158 | 5,160 | 0.42 | +1,181.4 | +62.6 | +1,794.6 | +26.8 | 0 | 0 |
 | cpd_inner_ext | 28,131 | 3,415 | 0.41 | +1,142.5 | +82.1 | +1,848.8 | +44.3 | 0 | 0 |
 
-cpd_ctl and cpd_track were laid out again from the release RTL, and
-cpd_chest from the current RTL, which gave the figures of its earlier
-layout again. The count-buffer bank missed hold at the
+cpd_seq, cpd_ctl, cpd_chest, cpd_track and cpd_pnr_outer were laid out
+again from the current RTL, with the soft reset copy at their boundary
+(9, 68, 23, 20 and 82 minutes, two of them at a time beside the joined
+synthesis and CI runs, cpd_pnr_outer with three routing threads). The
+count-buffer bank missed hold at the
 fast corner by 8.1 ps in the previous release, because its repair ran on
 placement parasitics at the slow corner only. Its layout now repairs to a
 hold margin of 20 ps, as cpd_dbuf does, and meets hold at both corners
-(37 minutes). cpd_seq was laid out again from the current RTL
 (37 minutes). cpd_dbuf, which failed in clock tree synthesis in the last
 release after about 10,000 hold buffers on its input ports, is clean since
 it reads the engines' held decision words instead of keeping its own copy
 (design review row 30).
 
-cpd_pnr_outer and cpd_pnr_llr_bank were laid out from the release RTL
-before the shared definitions moved into the packages, which `make equiv`
-proved equivalent for cpd_pnr_outer and every module below it. Their first
-runs, with one routing thread, were stopped in the first pass of detailed
-routing. The second runs used three and four threads and took 184 and
-201 minutes, with about 9 and 12 GB at the peak of detailed routing.
+cpd_pnr_llr_bank was laid out from the release RTL before the shared
+definitions moved into the packages. Its first run, with one routing
+thread, was stopped in the first pass of detailed routing, and the second
+used four threads and took 201 minutes, with about 12 GB at the peak of
+detailed routing.
 
 cpd_inner_ext, whose first run was still in detailed routing with one
 thread when the previous session ended, finished clean on its second run
 with three routing threads (173 minutes, about 8 GB in detailed routing).
 Its source and the package constants it reads are those of the current
-RTL. The registers between decoder units changed cpd_outer, its schedule
-and package, and the inner engine and schedule, so the layouts of
-cpd_pnr_outer and of the inner engine's branch and recursion blocks are of
-the RTL before them (cpd_inner_branch and cpd_inner_recur themselves are
-unchanged).
+RTL. The registers between decoder units and the soft reset copy changed
+the inner engine and schedule, so the layouts of the inner engine's branch
+and recursion blocks are of the RTL before them (cpd_inner_branch and
+cpd_inner_recur themselves are unchanged). cpd_pnr_acq_fold, cpd_pnr_cw_bank
+and cpd_pnr_llr_bank hold no soft reset and were not laid out again.
 
 ### Netlist checks
 
