@@ -247,25 +247,28 @@ the decoder arithmetic.
 
 Coverage over the unit tests and the default-build top-level scenarios is
 given below (`make coverage`, from the data of `make test`). The limits are
-90% of lines and 90% of branches for the design. The 20 lines missed are
-`return` statements of functions, which Verilator counts as zero even when
-they run. Every cover point of the test plan is hit; the
-verification chapter lists the test that hits each.
+90% of lines and 90% of branches for the design. Most of the 23 lines
+missed are `return` statements of functions, which Verilator counts as zero
+even when they run. The line missed in cpd_acq is the load of the held
+search outcome (detect_r and the registers beside it), which no CI run
+reached after the last revision of the acquisition rules. Every cover
+point of the test plan is hit; the verification chapter lists the test
+that hits each. The figures are those of the last `.ci/run`.
 
 | Unit | Lines | Branches |
 |---|---|---|
-| acq | 100.0% | 97.4% |
+| acq | 99.6% | 98.3% |
 | chest | 100.0% | 100.0% |
 | common | 100.0% | 100.0% |
 | ctl | 97.2% | 98.2% |
 | cwbuf | 97.0% | 100.0% |
-| dec | 96.4% | 100.0% |
+| dec | 95.3% | 100.0% |
 | ingest | 100.0% | 100.0% |
-| inner | 98.5% | 97.1% |
+| inner | 98.5% | 97.3% |
 | outer | 100.0% | 100.0% |
 | top | 100.0% | 100.0% |
 | track | 100.0% | 99.2% |
-| Design | 98.7% | 98.9% |
+| Design | 98.6% | 99.1% |
 
 `make formal` runs the proofs and bounded checks below. Every one passes.
 
@@ -418,20 +421,21 @@ The finished layouts are listed below (`make pnr LAYOUT=<name>`, then
 | cpd_chest | 9,236 | 1,152 | 0.40 | +1,357.1 | +24.5 | +2,174.7 | +26.5 | 0 | 0 |
 | cpd_ctl | 13,057 | 1,759 | 0.43 | +1,113.2 | +30.2 | +1,492.5 | +25.4 | 0 | 0 |
 | cpd_track | 9,542 | 1,205 | 0.45 | +1,349.9 | +16.4 | +1,751.3 | +19.3 | 0 | 0 |
-| cpd_ingest | 12,037 | 1,493 | 0.44 | +1,294.9 | +47.1 | +2,134.1 | +28.4 | 0 | 0 |
+| cpd_ingest | 11,866 | 1,473 | 0.44 | +1,396.9 | +40.3 | +2,132.4 | +26.2 | 0 | 0 |
 | cpd_pnr_acq_fold | 12,160 | 1,597 | 0.41 | +1,458.7 | +31.4 | +1,651.9 | +25.1 | 0 | 0 |
 | cpd_inner_recur | 1,054 | 137 | 0.43 | +540.8 | +8.2 | +1,238.1 | +28.4 | 0 | 0 |
 | cpd_inner_branch | 8,917 | 1,181 | 0.42 | +1,518.6 | +22.8 | +2,018.6 | +23.0 | 0 | 0 |
-| cpd_dbuf (6 macros) | 9,875 | 2,535 | 0.42 | +689.7 | +65.8 | +1,575.5 | +15.9 | 0 | 0 |
+| cpd_dbuf (6 macros) | 9,488 | 2,488 | 0.42 | +864.8 | +70.5 | +1,690.5 | +19.3 | 0 | 0 |
 | cpd_pnr_cw_bank (6 macros) | 2,783 | 2,477 | 0.43 | +2,065.1 | +79.2 | +2,226.1 | +10.6 | 0 | 0 |
 | cpd_pnr_outer | 29,487 | 4,129 | 0.41 | +1,213.7 | +63.0 | +2,174.6 | +30.6 | 0 | 0 |
 | cpd_pnr_llr_bank | 35,158 | 5,160 | 0.42 | +1,181.4 | +62.6 | +1,794.6 | +26.8 | 0 | 0 |
 | cpd_inner_ext | 28,131 | 3,415 | 0.41 | +1,142.5 | +82.1 | +1,848.8 | +44.3 | 0 | 0 |
 
-cpd_seq, cpd_ctl, cpd_chest, cpd_track and cpd_pnr_outer were laid out
-again from the current RTL, with the soft reset copy at their boundary
-(9, 68, 23, 20 and 82 minutes, two of them at a time beside the joined
-synthesis and CI runs, cpd_pnr_outer with three routing threads). The
+cpd_seq, cpd_ctl, cpd_chest, cpd_track, cpd_ingest, cpd_dbuf and
+cpd_pnr_outer were laid out again from the current RTL, with the soft reset
+copy at their boundary (9, 68, 23, 20, 31, 35 and 82 minutes, two or three
+at a time beside the joined synthesis and CI runs, cpd_pnr_outer with three
+routing threads). The
 count-buffer bank missed hold at the
 fast corner by 8.1 ps in the previous release, because its repair ran on
 placement parasitics at the slow corner only. Its layout now repairs to a
