@@ -181,18 +181,13 @@ mutant step, a whole run stays near or over the 120-minute limit on 2 cores
 and well over the 90-minute aim. A whole run was neither measured on an
 idle 2-core machine nor repeated on 8 cores for this release.
 
-The last full run on 8 cores ran on the final code of this release, with
-the controller, on the same shared machine beside two layouts, and took
-2,643 s (15,912 s of CPU time): lint 76 s, test 1,901 s (266 passed, 0
-failed, 7 jobs, 12,778 s of CPU time), coverage 7 s, elab 88 s, formal
-125 s and mutants 435 s. The mutant step failed on one row, 22, whose line
-had moved with the registers between decoder units while its text stands
-three times in the file, so the runner could not place it. The row now
-names the moved line, and `dv/mutants/run.py --id 22` kills it again with
-`test-inner`. The other rows gave 42 killed, 2 proved equivalent and 2
-waived. The controller's share of that run was 451 s of CPU time in its 81
-test targets (its simulator build included), 279 s in its 16 mutant rows
-and about 200 s in its proofs and cover runs.
+The last full run on 8 cores ran on the final code, on the same shared
+machine beside two layouts, and took 1,458 s: lint 31 s, test 1,089 s
+(288 passed, 0 failed, 7 jobs, 6,542 s of CPU time), coverage 4 s, elab
+35 s, formal 49 s and mutants 246 s (43 killed, 2 proved equivalent, 2
+waived, 1,185 s of CPU time). The test step's CPU time is about half that
+of the run before, on a machine with its compiler cache already filled by
+that run, so the two are not a measure of a change in the tests.
 
 ## Measured results
 
