@@ -185,9 +185,11 @@ The last full run on 8 cores ran on the final code, on the same shared
 machine beside two layouts, and took 1,458 s: lint 31 s, test 1,089 s
 (288 passed, 0 failed, 7 jobs, 6,542 s of CPU time), coverage 4 s, elab
 35 s, formal 49 s and mutants 246 s (43 killed, 2 proved equivalent, 2
-waived, 1,185 s of CPU time). The test step's CPU time is about half that
-of the run before, on a machine with its compiler cache already filled by
-that run, so the two are not a measure of a change in the tests.
+waived, 1,185 s of CPU time). An earlier run of the same session took
+6,634 s of CPU time in its test step, about half of the 12,778 s of the
+run before this session, which had more load beside it. The cause of the
+difference was not analyzed, and no run on 2 cores was made in this
+session.
 
 ## Measured results
 
