@@ -484,10 +484,11 @@ says what was changed and what is still open.
        S − S1 near 0 and a small B, so background passes the sync, and the
        next burst's preamble is read as the header of a burst never sent.
      - Serious
-     - A fold that has seen the Payload field is judged on the watch
-       condition until it restarts. A preset needs S − S1 ≥ i_det_min, and
-       the background term of Y carries a constant of 8 (Acquisition
-       chapter, Peak search, Preset, Watch condition).
+     - The watch fold restarts cleared as the search when the field reads
+       None while it runs. A preset needs S − S1 ≥ i_det_min, Y and the
+       burst signal take G = max(S − S1, S1), and the background term of Y
+       carries a constant of 8 (Acquisition chapter, Fold timing, Peak
+       search, Preset, New-preamble watch).
      - test-top-burst-end-directed-a, -directed-b, -gap0 to -gap40000,
        test-acq-end_*, test-acq-next_*, test-acq-tail, test-acq-floor_*,
        make top-burst-end, make acq-acceptance
@@ -531,6 +532,75 @@ says what was changed and what is still open.
      - No test puts a soft reset on more than one record in the output
        stage. Proof ctl-order covers record order across soft resets with
        free backpressure.
+
+Review of the burst-end and soft reset changes
+----------------------------------------------
+
+The changes of rows 37 and 38 were reviewed as written in the
+specification, by working cases through them, before the last revision of
+the acquisition rules. The faults in the following table were found. The
+first version judged a fold that had seen the Payload field on the watch
+condition after its burst had ended, and used S − S1 for Y and G.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 41
+     - A burst at ns = 2 and nb = 0.05 starts 40 windows after a burst at
+       ns = 4 ends at its declared length. The fold that holds the end of
+       the payload is judged on the watch condition against the old
+       burst's G, fails, and restarts with 130 windows of the new preamble
+       in it, so the preset comes 423 symbols into the preamble, past the
+       timing budget.
+     - Moderate
+     - The watch fold restarts as the search when the field reads None,
+       and not at its next epoch end.
+     - test-acq-weaker_ns4, -weaker_ns8, -weakerlos_ns4
+   * - 42
+     - A fold starts 335 windows before its preamble ends. The header's
+       zero bits, with their pulse in slot 0, fill the second epoch, which
+       passes S − S1 ≥ i_det_min, and Y from S − S1 is about 13, which the
+       M=16 payload crosses. A frame pulse is placed in the payload.
+     - Moderate
+     - Y and G take G = max(S − S1, S1), so such a fold ends in a sync miss.
+     - test-acq-hdrtail_ns4
+   * - 43
+     - The Settings section gave Y = 19.5 at ns = 1 and nb = 0.2, where the
+       background term with its constant gives about 20.
+     - Minor
+     - The table and the take-over sentence are taken from the reference
+       under the new rules.
+     - make acq-acceptance
+   * - 44
+     - "Has read Payload in any cycle since the fold restarted" left open
+       whether the cycle of the restart counts.
+     - Minor
+     - Withdrawn with the first version. The restart on None is stated per
+       cycle, with the case of a None in the last cycle of an epoch.
+     - Assertion a_watch_restart_on_none
+   * - 45
+     - The soft reset's next state is decoded from the AXI4-Lite write in
+       the cycle in which it is accepted and crosses the block to every
+       copy. No unit run holds both ends of that path.
+     - Moderate
+     - The joined synthesis times it with no false path (+1,884.2 ps setup
+       at the slow corner, before placement). The Control chapter states
+       the path.
+     - make synth-top (reset section)
+   * - 46
+     - The Control chapter names cpd_dbuf among the units in soft reset,
+       the Interface chapter does not, and neither says which decision
+       buffers it keeps.
+     - Minor
+     - Both chapters name the decision buffers, except those held by
+       records in the output stage.
+     - test-top-soft-reset, proof dbuf-own
 
 Fine-pointing controller
 ------------------------
