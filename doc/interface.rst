@@ -536,23 +536,30 @@ The latency from a codeword's last slot to its last output beat is at most
 M=16 codewords follows a burst at a higher order with no gap, because the
 decoder is still busy with the last codeword of the earlier burst. The worst
 case is an M=128 codeword at rate 2/3 with 8 iterations. Its decode ends
-about 18,700 cycles after its last slot, while the first M=16 codeword of
-the next burst ends 12,200 cycles after that slot (1,700 cycles of
-preamble, sync, header and pad, then 10,500 of codeword). Each M=16 decode
+about 18,700 cycles after its last slot. The first M=16 codeword of the next
+burst ends 12,200 cycles after that slot when the burst has a preamble and
+sync (1,700 cycles of preamble, sync, header and pad, then 10,500 of
+codeword), and about 10,850 cycles after it when the burst has forced timing
+and starts at the least spacing of 5 windows that the End of a frame section
+of the Slot Assignment and Tracking chapter allows (5 cycles, up to 3 of
+lead-in, 340 of header and pad, then 10,500 of codeword). Each M=16 decode
 takes about 8,720 cycles of the 10,500 a codeword lasts, so the backlog
 shrinks by about 1,780 cycles a codeword.
 
 The following table gives the bound for the codewords of the new burst,
-with early stopping off and i_axis_tready held high.
+with early stopping off and i_axis_tready held high. The forced start
+column holds for any forced start at the least spacing or later.
 
-=============== ===================================
-Codeword        Latency bound (cycles)
-=============== ===================================
-0               16,000
-1               14,300
-2               12,500
-3 and later     10,500
-=============== ===================================
+=============== ======================= =======================
+Codeword        Latency bound (cycles)  Latency bound (cycles)
+                after preamble and sync after a forced start
+=============== ======================= =======================
+0               16,000                  16,900
+1               14,300                  15,200
+2               12,500                  13,500
+3               10,500                  11,800
+4 and later     10,500                  10,500
+=============== ======================= =======================
 
 No codeword is dropped during the transient, because the first M=16
 codewords take the two free half-buffers and the next one starts only after

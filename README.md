@@ -753,6 +753,10 @@ its specified operating range.
   scenarios bound it from below by the phase lengths and, at M=16 with the
   output always ready, from above by the latency bound; the other
   scenarios check only that it is positive.
+- The Mode-Change Latency bounds after a forced start with no preamble
+  (Interface chapter) are checked by no test. The top-level model puts a
+  preamble and sync ahead of every burst, so the mode-change scenarios
+  check only the bounds after preamble and sync.
 - A header in error because its M is above MAX_M is covered at the top
   level only on the forced-timing path, not through acquisition.
 - cpd_outer and cpd_llrmem keep about 160 kbit in flops, because arrays of
